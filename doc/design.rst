@@ -1,0 +1,208 @@
+Albany-PTR design notes
+=======================
+
+These notes describe how the gate is built. What is seen at the ports is in
+the interface specification. Names of units, signals and stages here match
+the RTL.
+
+Pipeline
+--------
+
+The gate is one stall-all pipeline with a single enable, ``advance``, made in
+prg_egress from the output register and the two output treadys. A ready cycle
+is a cycle with ``advance`` high. Every pipeline register, every order-path
+RAM read strobe and every commit changes only in ready cycles. The
+initialisation sweep, the time base, the register port and the write side of
+the report queue do not depend on ``advance``.
+
+A beat accepted in ready cycle t is in the *stage k register* during ready
+cycle t + k. "At stage k" means in that cycle. Stage registers load on every
+advance, whatever they carry, so all units stay aligned without their own
+valid bits. A value is only meaningful where the notes say so (for example
+fields of a first beat).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - prg_ingress
+     - order framing, beat-0 checks, first-beat pipeline to stage 4, report
+       framing and queue, slot merge and the event pipeline (stages 4 to 7)
+   * - prg_ref
+     - instrument and account limit banks, commit and shadow refresh,
+       reference table and side port
+   * - prg_check
+     - collar, maximum quantity, notional, halt, reference validity, kill,
+       final verdict and reason
+   * - prg_oot
+     - open-order table, row forwarding, duplicate and full checks, report
+       matching
+   * - prg_ledger
+     - position ledger, entry forwarding, exposure checks
+   * - prg_rate
+     - time base, window counter, account and global buckets
+   * - prg_egress
+     - delay line, output register, advance, reject record, output events
+   * - prg_csr
+     - AXI4-Lite registers, commands, counters, debug reads
+   * - prg_ram_1rw, prg_ram_1r1w, prg_fifo
+     - RAM wrappers and a small FIFO
+
+Inter-unit signals
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - s0_beat
+     - ingress
+     - the order beat accepted in this cycle (valid, first, last, data);
+       combinational from the port
+   * - s1_lookup
+     - ingress
+     - the beat at stage 1 is a first beat without tlast; prg_ref reads its
+       tables when this and advance are high
+   * - s1_order
+     - ingress
+     - beat-0 fields of the beat at stage 1
+   * - s2_inst_limit, s2_acct_limit, s2_reference
+     - ref
+     - table data of the beat at stage 2, valid for as long as it stays there
+       if it did a lookup
+   * - s4_first, s4_reason
+     - ingress
+     - the beat at stage 4 is a first beat, and its framing or beat-0 reason
+       (NONE when well-formed)
+   * - event_s4 to event_s7
+     - ingress
+     - the event of the slot at each stage of the commit sequence
+   * - s5_report_key
+     - oot
+     - for a report at stage 5, account, instrument and side of the way whose
+       tag matches in the row read at stage 4
+   * - s7_long_room, s7_short_room
+     - check
+     - long limit minus quantity and short limit minus quantity of the order at
+       stage 7, signed, 50 bits
+   * - s7_duplicate, s7_full, s7_saturated, s7_long_fail, s7_short_fail,
+       s7_account_empty, s7_global_empty
+     - oot, ledger, rate
+     - failures of the order event at stage 7, low for anything else
+   * - s7_pass, s7_reason
+     - check
+     - final verdict and reason of the first beat at stage 7
+   * - s7_report_hit, s7_report_leaves
+     - oot
+     - the report at stage 7 is known, and the leaves of its entry before it
+   * - out_valid, out_pass, out_reason
+     - egress
+     - an order's output beat was transferred in this cycle
+
+The slot rule
+-------------
+
+prg_ingress loads ``event_s4`` on every advance. When the beat moving from
+stage 3 to stage 4 is a first beat with valid framing and no beat-0 failure,
+the event is that order. Otherwise the head of the report queue is popped into
+it, if the queue is not empty. Framing at stage 3 is decided from the
+first/last/valid marks of the beats at stages 1 to 3 and the beat being
+accepted at the port.
+
+The report queue holds three reports, and the report tready is low while it
+is full. Three slots lie between the cycle in which an order's first beat is
+accepted and the order's own slot, so every report accepted before that cycle
+takes one of them.
+
+Commit stage
+------------
+
+State is read before commit and written through a registered write port, so
+the commit stage forwards the results of the slots whose writes the read
+missed, newest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Read at stage
+     - Forwarded slots
+     - Forwarded by
+   * - open-order table
+     - 4
+     - 4
+     - set index, whole row
+   * - ledger
+     - 5
+     - 3
+     - (account, instrument)
+   * - buckets
+     - 4 (flops)
+     - none
+     - orders are four slots apart
+
+The open-order table forwards whole rows, because every commit rewrites the
+whole row; a token compare alone would write back a stale row and erase
+another order's way. Each forwarded row carries a mark per way that was
+installed in that slot, which is how a report inside the install window is
+found and dropped.
+
+Every RAM read is issued in a ready cycle and its data appears in the next
+cycle. The reading unit keeps a hold register that captures the data when
+that next cycle is not a ready cycle, and feeds the next stage from the RAM
+output or from the hold register. The next stage register loads only on
+advance, so a stall after a read never hands one event's data to another.
+
+The order path at commit compares the forwarded exposure with the limit minus
+quantity prepared at stage 2, with the updated entry computed in parallel and
+selected by the final verdict. The report path computes every candidate update
+(open minus fill, open minus leaves, each saturated) in parallel with the fill
+against leaves compare, and then selects.
+
+Notional and collar
+-------------------
+
+The notional is formed from signed partial products of the 32-bit signed price
+and the 32-bit unsigned quantity in stage 1, summed in stages 2 and 3, and
+compared with plus and minus the account's maximum by stage 5. No magnitude is
+formed before a multiply. The collar difference is formed in stage 2 and
+compared with plus and minus the band in stage 3.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Entries x bits at default
+     - Wrapper
+   * - ledger
+     - 16384 x 145
+     - prg_ram_1r1w
+   * - open-order table
+     - 1024 x 4 ways
+     - prg_ram_1r1w
+   * - instrument limits, two banks
+     - 2 x 1024 x 160
+     - prg_ram_1rw each
+   * - account limits, two banks
+     - 2 x 16 x 96
+     - prg_ram_1rw each
+   * - reference table
+     - 1024 x 34
+     - prg_ram_1r1w
+   * - report queue
+     - 3 entries
+     - prg_fifo (flops)
+
+The simulation models of the wrappers drive X on the read data in every cycle
+that does not follow a read, and on a read that meets a write to the same
+address, so a design that relies on held or bypassed RAM data fails in
+simulation.
