@@ -31,14 +31,14 @@ package prg_pkg;
 
   // Beat 0 of an order. The reject record reuses it with the reason in the length byte.
   typedef struct packed {
-    logic signed [PRICE_W-1:0]         price;
-    logic [QUANTITY_W-1:0]             quantity;
-    logic [TOKEN_W-1:0]                token;
-    logic [INSTRUMENT_FIELD_W-1:0]     instrument;
-    logic [ACCOUNT_FIELD_W-1:0]        account;
-    logic [7:0]                        side;
-    logic [7:0]                        length;
-    logic [7:0]                        version;
+    logic signed [PRICE_W-1:0]     price;
+    logic [QUANTITY_W-1:0]         quantity;
+    logic [TOKEN_W-1:0]            token;
+    logic [INSTRUMENT_FIELD_W-1:0] instrument;
+    logic [ACCOUNT_FIELD_W-1:0]    account;
+    logic [7:0]                    side;
+    logic [7:0]                    length;
+    logic [7:0]                    version;
   } order_beat_t;
 
   // Beat 0 of an execution report
