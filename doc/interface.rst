@@ -188,8 +188,8 @@ Reject record
 ~~~~~~~~~~~~~
 
 A reject is a single beat with tlast set. It is beat 0 of the rejected order as
-received, with bits 15:8 (the length byte) replaced by the reason code. For a
-truncated order it is the first beat as received, whatever it holds.
+received, with bits 15:8 (the length byte) replaced by the reason code. This
+holds for every rejected order, also when its first beat is all it had.
 
 Timing model
 ------------
@@ -239,7 +239,8 @@ no other effect. A report is *accepted* in the cycle its tlast beat is
 accepted.
 
 ``o_report_tready`` is high when initialisation is done and fewer than three
-accepted well-formed reports wait for a slot. This bound is what
+accepted well-formed reports wait for a slot at the start of the cycle. A report
+that takes its slot in that cycle still counts. This bound is what
 guarantees the report ordering rule below.
 
 Commit sequence
@@ -314,6 +315,8 @@ What an order sees
      - every event of an earlier slot
    * - buckets
      - every earlier order, and the window number of its stage-4 ready cycle
+   * - GLOBAL_RATE
+     - the value in its stage-4 ready cycle
 
 Checks and reject reasons
 -------------------------
@@ -562,9 +565,12 @@ every write writes the whole register. A write takes effect in the cycle in
 which BVALID is first asserted for it: register fields hold the new value from
 that cycle, and commands are performed in that cycle, so a table write is
 visible to reads from the next cycle and COMMIT changes the bank for orders
-whose first beat is accepted from the next cycle. Unmapped addresses answer
-SLVERR, reads with zero data. The port never stalls a transfer because of
-traffic or a busy table.
+whose first beat is accepted from the next cycle. Unmapped and unaligned
+addresses answer SLVERR, reads with zero data. A write to a read-only register
+answers OKAY and has no effect, and a read of a write-only register returns
+zero with OKAY. Bits outside the defined fields of STATUS, CONFIG, the counters
+and the data registers read as zero. The port never stalls a transfer because
+of traffic or a busy table.
 
 .. list-table::
    :header-rows: 1
@@ -719,6 +725,12 @@ traffic or a busy table.
 Commands and their refusals
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A command is judged on the state of the cycle before its BVALID is first
+asserted. A command whose address and data handshakes both complete in or after
+the first cycle in which STATUS.INIT_DONE reads one is therefore never refused
+for initialisation. STATUS.COMMIT_BUSY is set from the cycle after the BVALID
+of an accepted COMMIT until the copy ends.
+
 .. list-table::
    :header-rows: 1
 
@@ -739,18 +751,22 @@ Commands and their refusals
        read of the same table is still running
    * - LEDGER_WRITE
      - initialisation is not done, CONTROL.KILL is clear, the key is out of
-       range, or an order or report is between its slot and its commit
+       range, a ledger debug read is still running, or an order or report is
+       between its slot and its commit
 
 Debug reads and restore
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A debug read takes the table's read port in a cycle the pipeline leaves free,
-then sets its DEBUG_STATUS bit and loads its data registers. It completes
+then sets its DEBUG_STATUS bit and loads its data registers. Starting a read
+clears its bit. It completes
 within 16 cycles while the gate is out of reset. Its data may lag the commit
 sequence by up to four slots, because it reads the table without forwarding.
+A way that holds no live order reads as zero in every field.
 
 LEDGER_WRITE writes position, open buy, open sell and the saturation flag of one
-entry. It exists so that software can restore the positions that a reset
+entry. Every event whose slot is taken in the cycle before BVALID or later sees
+the restored entry. It exists so that software can restore the positions that a reset
 cleared before it releases the kill switch. The fills before a reset are real,
 and the gate cannot bound exposure without them.
 
@@ -759,8 +775,10 @@ Counters
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. An order is counted when its
 output beat is transferred. A report is counted when it commits, or when it is
-dropped as malformed. COUNTER_CLEAR sets every counter to zero; an event in
-the same cycle is lost.
+dropped as malformed. COUNTER_CLEAR sets every counter to zero. An event in the
+cycle before its BVALID is lost, and events from the BVALID cycle on are
+counted. STATUS.SATURATION_SEEN is set when a commit saturates a ledger entry
+and stays set until reset.
 
 Reset and initialisation
 ------------------------

@@ -24,7 +24,6 @@ package prg_pkg;
   localparam logic [7:0] RECORD_VERSION = 8'h01;
   localparam logic [7:0] ORDER_LENGTH = 8'd64;
   localparam logic [7:0] REPORT_LENGTH = 8'd32;
-  localparam int unsigned ORDER_BEATS = 4;
   localparam int unsigned REPORT_BEATS = 2;
   localparam logic [7:0] SIDE_BUY = 8'd0;
   localparam logic [7:0] SIDE_SELL = 8'd1;
@@ -93,9 +92,6 @@ package prg_pkg;
   localparam int unsigned REPORT_TYPE_COUNT = 6;
 
   // STAGES, IN READY CYCLES AFTER THE FIRST BEAT
-  localparam int unsigned STAGE_LOOKUP = 1;
-  localparam int unsigned STAGE_LIMIT_DATA = 2;
-  localparam int unsigned STAGE_FRAMING = 3;
   localparam int unsigned STAGE_OOT_READ = 4;
   localparam int unsigned STAGE_LEDGER_READ = 5;
   localparam int unsigned STAGE_COMMIT = 7;
@@ -213,13 +209,9 @@ package prg_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_OOT_READ = 12'h0B4;
   localparam logic [CSR_ADDR_W-1:0] CSR_OOT_DATA0 = 12'h100;
   localparam int unsigned OOT_WAY_WORDS = 4;
-  localparam logic [CSR_ADDR_W-1:0] CSR_FORWARDED = 12'h200;
   localparam logic [CSR_ADDR_W-1:0] CSR_REJECTED0 = 12'h200;
   localparam logic [CSR_ADDR_W-1:0] CSR_REPORTS0 = 12'h280;
   localparam logic [CSR_ADDR_W-1:0] CSR_UNKNOWN_TOKEN = 12'h2A0;
-  localparam logic [CSR_ADDR_W-1:0] CSR_OVERFILL = 12'h2A4;
-  localparam logic [CSR_ADDR_W-1:0] CSR_FILL_MISMATCH = 12'h2A8;
-  localparam logic [CSR_ADDR_W-1:0] CSR_MALFORMED_REPORT = 12'h2AC;
 
   localparam logic [CSR_DATA_W-1:0] BLOCK_ID = 32'h5052_4701;
   localparam logic [CSR_DATA_W-1:0] WINDOW_LENGTH_RESET = 32'd36000;

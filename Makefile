@@ -1,0 +1,37 @@
+# Albany-PTR make targets
+
+RTL_FILES := $(shell cat rtl/prg.f)
+BUILD ?= build
+ACCOUNTS ?= 16
+INSTRUMENTS ?= 1024
+OPEN_ORDERS ?= 4096
+PARAMS := -GACCOUNTS=$(ACCOUNTS) -GINSTRUMENTS=$(INSTRUMENTS) -GOPEN_ORDERS=$(OPEN_ORDERS)
+
+.PHONY: all lint elab test test-top test-unit clean
+
+all: lint elab test
+
+# LINT
+lint:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -Irtl -f rtl/prg.f --top-module prg_top $(PARAMS)
+	slang --quiet --top prg_top -f rtl/prg.f -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS)
+	for file in $(RTL_FILES) $(wildcard dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -D SYNTHESIS -f rtl/prg.f --top prg_top \
+	  -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS); \
+	  tee -o $(BUILD)/elab/check.txt script syn/elab.ys"
+
+# TESTS
+test: test-unit test-top
+
+test-top:
+	python3 dv/run.py --build $(BUILD)/top
+
+test-unit:
+	python3 dv/unit/run.py $(BUILD)/unit
+
+clean:
+	rm -rf $(BUILD)

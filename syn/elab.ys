@@ -1,0 +1,7 @@
+hierarchy -check -top prg_top
+proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+stat
