@@ -1,0 +1,1 @@
+"""Reference model of the gate, written from the interface specification."""

@@ -1,0 +1,199 @@
+"""Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads and counters."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from model.records import (
+    ACCT_DATA_WORDS,
+    INST_DATA_WORDS,
+    LEDGER_DATA_WORDS,
+    SIDE_BUY,
+    SIDE_SELL,
+    Reg,
+    ReportType,
+    Resp,
+)
+from tb.env import Env, budget_ns
+from tb.stimulus import Session, Tokens, order_bytes, report_bytes
+
+BUDGET_CYCLES = 120000
+
+
+async def timed_write(env, address, value):
+    start = env.cycle
+    resp = await env.write(address, value)
+    return resp, env.cycle - start
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def commit_busy_refusals(dut):
+    env = Env(dut)
+    rng = random.Random(31)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    _, quiet = await timed_write(env, Reg.INST_DATA0, 7)
+
+    results = []
+    for order_beats in (1, 4):
+        assert (await env.write(Reg.COMMIT, 0)) == Resp.OKAY
+        committed = env.cycle
+        for _ in range(3 * env.instruments // order_beats):
+            env.order_src.send_nowait(order_bytes(rng, 0, 0, token=rng.getrandbits(16), beats=order_beats))
+        refused = [await timed_write(env, address, 0) for address in (Reg.INST_WRITE, Reg.ACCT_WRITE, Reg.COMMIT)]
+        accepted = await timed_write(env, Reg.REF_WRITE, 1)
+        status, _ = await env.read(Reg.STATUS)
+        await env.wait_commit_done(8 * env.instruments)
+        duration = env.cycle - committed
+        results.append((order_beats, refused, accepted, status, duration))
+        await env.quiesce()
+        assert (await env.write(Reg.INST_WRITE, 0)) == Resp.OKAY
+    env.log.info("quiet write latency %d cycles", quiet)
+    for order_beats, refused, accepted, status, duration in results:
+        env.log.info(
+            "%d-beat orders: refused writes (resp, cycles) %s, REF_WRITE %s, STATUS %#x, copy done within %d cycles",
+            order_beats, refused, accepted, status, duration,
+        )
+    env.finish()
+    for order_beats, refused, accepted, status, duration in results:
+        assert all(resp == Resp.SLVERR and cycles == quiet for resp, cycles in refused), refused
+        assert accepted == (Resp.OKAY, quiet), accepted
+        assert duration < 4 * env.instruments, f"copy took {duration} cycles with {order_beats}-beat orders"
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def table_commands_at_init_end(dut):
+    env = Env(dut)
+    await env.reset()
+    marks = []
+    env.subscribers.append(lambda kind, item, cycle: marks.append((cycle, item[2])) if kind == "csr_write" else None)
+    status, _ = await env.read(Reg.STATUS)
+    assert (await env.write(Reg.INST_WRITE, 0)) == Resp.SLVERR
+    ident, _ = await env.read(Reg.ID)
+    expected = max(env.instruments, env.accounts * env.instruments, env.sets)
+    await ClockCycles(dut.i_clk, expected - 40)
+    pending = []
+    commands = [(Reg.REF_WRITE, 2), (Reg.INST_WRITE, 3), (Reg.ACCT_WRITE, 1), (Reg.LEDGER_READ, 0)]
+    while not env.model.init_done or len(pending) < 120:
+        address, value = commands[len(pending) % len(commands)]
+        pending.append(cocotb.start_soon(env.write(address, value)))
+        await RisingEdge(dut.i_clk)
+    for task in pending:
+        await task
+    init = env.model.init_done_cycle
+    refused = [cycle for cycle, resp in marks if resp == Resp.SLVERR and cycle < init]
+    accepted = [cycle for cycle, resp in marks if resp == Resp.OKAY and cycle >= init]
+    env.log.info("command responses around the end of initialisation (cycle - init, resp): %s",
+                 [(cycle - init, resp) for cycle, resp in marks if abs(cycle - init) <= 8])
+    env.log.info("init done in cycle %d after %d cycles; last refused command %d, first accepted %d",
+                 init, env.model.stats.init_cycles, refused[-1] - init if refused else 0,
+                 accepted[0] - init if accepted else -1)
+    env.finish()
+    assert status & 1 == 0 and ident == 0x50524701
+    assert refused and accepted and init - refused[-1] <= 3 and accepted[0] - init <= 3, "boundary not probed"
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def register_map(dut):
+    env = Env(dut)
+    rng = random.Random(33)
+    await env.start()
+    for address in (Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.TIME_LO, Reg.TIME_HI, Reg.WINDOW_LO, Reg.WINDOW_HI):
+        await env.read(address)
+    read_write = [Reg.CONTROL, Reg.ACCOUNT_KILL_LO, Reg.ACCOUNT_KILL_HI, Reg.WINDOW_LENGTH, Reg.GLOBAL_RATE,
+                  Reg.REF_PRICE, Reg.REF_FLAGS, Reg.LEDGER_KEY, Reg.OOT_SET]
+    read_write += [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
+    read_write += [Reg.ACCT_DATA0 + 4 * i for i in range(ACCT_DATA_WORDS)]
+    read_write += [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
+    for _ in range(3):
+        for address in read_write:
+            await env.write_ok(address, rng.getrandbits(32))
+        for address in rng.sample(read_write, len(read_write)):
+            await env.read(address)
+    for address in read_write:
+        await env.write_ok(address, 0)
+    await env.write_ok(Reg.WINDOW_LENGTH, 100)
+
+    unmapped = [0x028, 0x02C, 0x05C, 0x07C, 0x0A8, 0x0AC, 0x0B8, 0x0FC, 0x140, 0x1FC, 0x258, 0x280, 0x298,
+                0x2B0, 0x300, 0xFFC]
+    for address in unmapped:
+        await env.write(address, rng.getrandbits(32))
+        await env.read(address)
+    for _ in range(4):
+        await env.read(Reg.TIME_LO)
+        await env.read(Reg.TIME_HI)
+        await env.read(Reg.WINDOW_LO)
+        await env.read(Reg.WINDOW_HI)
+        await ClockCycles(dut.i_clk, rng.randint(1, 300))
+
+    # Command refusals on range and kill.
+    await env.write(Reg.INST_WRITE, env.instruments)
+    await env.write(Reg.ACCT_WRITE, env.accounts)
+    await env.write(Reg.REF_WRITE, env.instruments)
+    await env.write_ok(Reg.LEDGER_KEY, env.accounts << 16)
+    await env.write(Reg.LEDGER_READ, 0)
+    await env.write_ok(Reg.LEDGER_KEY, env.instruments)
+    await env.write(Reg.LEDGER_READ, 0)
+    await env.write_ok(Reg.OOT_SET, env.sets)
+    await env.write(Reg.OOT_READ, 0)
+    await env.write_ok(Reg.LEDGER_KEY, 1 << 16 | 2)
+    await env.write(Reg.LEDGER_WRITE, 0)
+    await env.write_ok(Reg.CONTROL, 1)
+    for i in range(LEDGER_DATA_WORDS):
+        await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, rng.getrandbits(16))
+    await env.write_ok(Reg.LEDGER_WRITE, 0)
+    await env.write_ok(Reg.CONTROL, 0)
+    await env.check_ledger(1, 2)
+    await env.write_ok(Reg.LEDGER_READ, 0)
+    await env.write(Reg.LEDGER_READ, 0)
+    await env.write_ok(Reg.OOT_SET, 3)
+    await env.write_ok(Reg.OOT_READ, 0)
+    await env.write(Reg.OOT_READ, 0)
+    await ClockCycles(dut.i_clk, 40)
+    for i in range(LEDGER_DATA_WORDS):
+        await env.read(Reg.LEDGER_DATA0 + 4 * i)
+    await env.read(Reg.DEBUG_STATUS)
+    await env.check_counters()
+    env.finish()
+    model = env.model
+    assert model.stats.reads_checked > 120
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def debug_reads_and_counters(dut):
+    env = Env(dut)
+    rng = random.Random(34)
+    await env.start()
+    await env.configure_standard(long_limit=3000, short_limit=3000, max_quantity=500)
+    session = Session(env, rng)
+    tokens = Tokens(rng, session)
+    for burst in range(6):
+        for _ in range(60):
+            fields = dict(
+                account=rng.randrange(min(env.accounts, 4)),
+                instrument=rng.randrange(4),
+                side=rng.choice([SIDE_BUY, SIDE_SELL]),
+                token=tokens.fresh() if rng.random() < 0.95 else tokens.live(),
+                quantity=rng.randint(1, 600),
+                price=1000,
+            )
+            env.order_src.send_nowait(order_bytes(rng, **fields))
+            record = session.next_report(overfill=0.1, mismatch=0.1)
+            if record is not None:
+                env.report_src.send_nowait(record)
+        env.report_src.send_nowait(report_bytes(rng, ReportType.ACK, tokens.fresh()))
+        await env.quiesce()
+        for account in range(min(env.accounts, 4)):
+            for instrument in range(4):
+                await env.check_ledger(account, instrument)
+        for token in list(session.live)[:8]:
+            await env.check_oot_set(token % env.sets)
+        await env.check_counters()
+        if burst == 2:
+            await env.write_ok(Reg.COUNTER_CLEAR, 0)
+            await env.check_counters()
+    env.finish()
+    assert env.model.counter(Reg.FORWARDED) > 0
+
