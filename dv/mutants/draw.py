@@ -1,0 +1,285 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults with shuf and append them to the mutant table."""
+
+import argparse
+import csv
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TABLE = HERE / "mutants.tsv"
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "result", "note"]
+NOTICE = ("# Deliberate test bugs. Each row is applied to a copy of the committed tree by make mutants "
+          "and never to the product, which has no switch for any of them.")
+UNITS = ["prg_ingress", "prg_ref", "prg_check", "prg_egress", "prg_oot", "prg_ledger", "prg_rate", "prg_csr",
+         "prg_fifo"]
+UNIT_TESTS = {"prg_oot": "unit.oot.random_mixed", "prg_ledger": "unit.ledger.random_mixed"}
+TOP_TEST = "test_random.random_mixed_traffic"
+
+# Names whose last word marks a flag, a handshake or a select rather than data
+CONTROL_WORDS = set("valid ready first last pass empty full busy done pending hit kill bank enable write read advance "
+                    "accept push pop install issue bypass take lookup sweep slot refused mapped wanted load rollover "
+                    "fail kind match collision shifted exceeded moves changes select marks seen halt collar blocked saturated "
+                    "clipped".split())
+ENUM_MEMBERS = {"kind", "report_type", "reason"}
+SIBLINGS = [("buy", "sell"), ("long", "short"), ("fwd", "rej"), ("low", "high"), ("first", "last"),
+            ("read", "write"), ("ACCOUNT", "GLOBAL"), ("account", "global"), ("hl", "lh")]
+
+IDENT = r"[A-Za-z_]\w*"
+OPERAND = rf"!?{IDENT}(?:\[[^\]]*\])*(?:\.{IDENT})*"
+DECLARATION = re.compile(rf"^(?:localparam|parameter|typedef|function|import|module|genvar|input|output|return\s+{IDENT};)"
+                         rf"|^{IDENT}(?:::{IDENT})?(?:\s+signed)?\s*(?:\[[^\]]*\]\s*)*{IDENT}\s*(?:\[[^\]]*\]\s*)*;")
+# Loop headers are left out because their bounds are array sizes, and an extra pass only
+# touches elements past the end, which the language ignores.
+STRUCTURE = re.compile(r"^(?:end(?: else)?(?: begin)?(?:\s*:\s*\w+)?|begin\b.*|endcase|endfunction|endmodule|always_ff\b.*|always_comb\b.*|case\s*\(.*"
+                       rf"|if \(!i_rst_n\) begin|for\b.*|{IDENT}\s*#\(|\)\s*{IDENT}\s*\(|\..*|[(){{}};,\s]*"
+                       rf"|{IDENT}(?:,\s*{IDENT})*,?(?::\s*begin)?|{OPERAND},?)$")
+ASSIGN = re.compile(rf"^((?:assign\s+)?{IDENT}(?:\[[^\]]*\]|\.{IDENT})*\s*)(<=|=)(\s*)(.*)$")
+
+
+def logic_lines(text):
+    """Line number and code of every line of logic outside the port list and the assertions."""
+    lines = []
+    in_header = in_assertions = in_typedef = False
+    for number, raw in enumerate(text.splitlines(), 1):
+        code = raw.split("//")[0].strip()
+        if code.startswith("module "):
+            in_header = True
+        elif in_header:
+            in_header = code != ");"
+        elif code.startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+        elif in_assertions:
+            in_assertions = not code.startswith("`endif")
+        elif code.startswith("typedef") and code.endswith("{"):
+            in_typedef = True
+        elif in_typedef:
+            in_typedef = not code.startswith("}")
+        elif code and not code.startswith(("/*", "`")) and "unused" not in code and not DECLARATION.match(code) \
+                and not STRUCTURE.match(code):
+            lines.append((number, code))
+    return lines
+
+
+def split(code):
+    """Split a line into a fixed prefix, the expression that operators may change, and a fixed suffix."""
+    match = re.match(r"^((?:end else )?if \()(.*)(\)\s*begin)$", code)
+    if match:
+        return match.groups(), "condition"
+    match = re.match(rf"^({IDENT}(?:,\s*{IDENT})*:\s*|return\s+)?(.*?)(;?)$", code)
+    head, body, tail = match.groups()
+    assign = ASSIGN.match(body)
+    if assign:
+        return (f"{head or ''}{''.join(assign.groups()[:3])}", assign.group(4), tail), "assignment"
+    if head and head.startswith("return"):
+        return (head, body, tail), "assignment"
+    return ("", code, ""), "expression"
+
+
+def target(prefix):
+    """Names of the assigned variable, base first, without indices or a case label."""
+    lhs = re.sub(r"\[[^\]]*\]", "", prefix).split(":")[-1]
+    return [name for name in re.findall(IDENT, lhs) if name not in ("assign", "return")]
+
+
+def is_control(prefix, body, form):
+    if form == "condition" or re.search(r"&&|\|\||[=!]=|(?<![<>])[<>](?![<>])|\?|^!|\(!", body):
+        return True
+    names = target(prefix)
+    if not names:
+        return False
+    name = names[-1] if names[-1] not in ENUM_MEMBERS else names[0]
+    word = re.sub(r"(_s\d)?(_r|_nxt)?$", "", name).split("_")[-1]
+    return any(word.endswith(control) for control in CONTROL_WORDS)
+
+
+def outside_casts(body, position):
+    """True when the character at position is not inside a width cast or a bit range."""
+    before = body[:position]
+    if before.count("[") > before.count("]"):
+        return False
+    return not re.match(r"^[^()]*\)'", body[position:])
+
+
+def operators(code, text):
+    """Every listed fault that applies to the line, as (operator, new line)."""
+    (prefix, body, suffix), form = split(code)
+    names = target(prefix)
+    enum_target = form == "assignment" and names and (
+        names[-1] in ENUM_MEMBERS or re.search(rf"\b\w+_e\s+{names[0]}\b", text))
+    balanced = all(body.count(a) == body.count(b) for a, b in ("()", "{}", "[]"))
+    found = []
+
+    def add(name, new_body):
+        if new_body != body:
+            found.append((name, f"{prefix}{new_body}{suffix}"))
+
+    boolean = re.search(r"&&|\|\||[=!]=|(?<![<>])[<>](?![<>])|^!", body)
+    if form == "condition" or (form == "assignment" and boolean and suffix == ";"):
+        add("invert", f"!({body})")
+    match = re.search(r"&&|\|\|", body)
+    if match:
+        add("and_or", body[:match.start()] + ("||" if match.group() == "&&" else "&&") + body[match.end():])
+    match = re.search(r"==|!=", body)
+    if match:
+        add("eq_ne", body[:match.start()] + ("!=" if match.group() == "==" else "==") + body[match.end():])
+    match = re.search(r"(?<![<>=!-])(<=|>=|<|>)(?![<>=])", body)
+    if match:
+        swapped = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group()]
+        add("relation", body[:match.start()] + swapped + body[match.end():])
+    for match in re.finditer(r" ([+-]) ", body):
+        if outside_casts(body, match.start()):
+            add("add_sub", body[:match.start()] + (" - " if match.group(1) == "+" else " + ") + body[match.end():])
+            break
+    match = re.search(rf"\s*(?:&&|\|\|)\s*{OPERAND}(?=\s*(?:&&|\|\||\)|$))", body)
+    if match:
+        add("drop_term", body[:match.start()] + body[match.end():])
+    if form == "assignment" and balanced and not enum_target and not re.fullmatch(r"[A-Z_][A-Z0-9_]*", body):
+        zero = re.fullmatch(r"'0|1'b0|\d*'[bdh]0+", body)
+        add("constant", "'1" if zero else "1'b0" if body == "1'b1" else "'0")
+    elif re.search(r"\b1'b[01]\b", body):
+        add("constant", re.sub(r"\b1'b([01])\b", lambda m: "1'b" + str(1 - int(m.group(1))), body, count=1))
+    match = re.search(rf"(?<=\w)\[(\d+|[A-Z][A-Z0-9_]*)\]", body)
+    if match:
+        index = match.group(1)
+        shifted = (str(int(index) - 1) if int(index) else "1") if index.isdigit() else f"{index} - 1"
+        add("off_by_one", f"{body[:match.start(1)]}{shifted}{body[match.end(1):]}")
+    known = set(re.findall(IDENT, text))
+    for match in re.finditer(IDENT, body):
+        name = match.group()
+        options = [re.sub(rf"(?<![A-Za-z])s{d}(?![0-9])", f"s{d + step}", name, count=1)
+                   for d in map(int, re.findall(r"(?<![A-Za-z])s(\d)(?![0-9])", name)) for step in (1, -1)]
+        for first, second in SIBLINGS:
+            for old, new in ((first, second), (second, first)):
+                if re.search(rf"(?<![a-zA-Z]){old}(?![a-zA-Z])", name):
+                    options.append(re.sub(rf"(?<![a-zA-Z]){old}(?![a-zA-Z])", new, name, count=1))
+        options = [option for option in options if option != name and option in known]
+        if options:
+            add("swap", body[:match.start()] + options[0] + body[match.end():])
+            break
+    # A constant wipes out the whole expression, so it is kept for lines that no finer fault fits
+    if len(found) > 1:
+        found = [fault for fault in found if fault[0] != "constant"]
+    return found
+
+
+def seeded(path, seed):
+    """Write a fixed stream of bytes for shuf --random-source."""
+    with open(path, "wb") as stream:
+        for block in range(8192):
+            stream.write(hashlib.sha256(f"{seed}/{block}".encode()).digest())
+    return path
+
+
+def shuffled(items, seed, work):
+    source = seeded(work / "random", seed)
+    listing = work / "items"
+    listing.write_text("".join(f"{item}\n" for item in items))
+    order = subprocess.run(["shuf", f"--random-source={source}", str(listing)], check=True, capture_output=True,
+                           text=True).stdout.split()
+    return order
+
+
+def builds(texts, path, new_text, work):
+    """Lint the whole design with one mutated file, as the test builds would see it."""
+    tree = work / "tree"
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(work / "rtl", tree / "rtl")
+    (tree / path).write_text(new_text)
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "-f",
+                             "rtl/prg.f", "--top-module", "prg_top"], cwd=tree, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def quotas(sizes, count):
+    """Largest-remainder share of count by unit size."""
+    total = sum(sizes.values())
+    exact = {unit: count * size / total for unit, size in sizes.items()}
+    share = {unit: int(value) for unit, value in exact.items()}
+    for unit in sorted(exact, key=lambda u: share[u] - exact[u])[:count - sum(share.values())]:
+        share[unit] += 1
+    return share
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows to add")
+    parser.add_argument("--round", type=int, default=1, help="draw number, part of the random seed")
+    parser.add_argument("--units", default=",".join(UNITS), help="units to draw from")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        rows = list(csv.DictReader((line for line in TABLE.read_text().splitlines() if not line.startswith("#")),
+                                   delimiter="\t"))
+    if args.round == 1 and rows:
+        sys.exit("the first draw is already in the table; a later draw needs --round")
+    taken = {(row["file"], row["old"]) for row in rows}
+
+    work = Path(tempfile.mkdtemp(prefix="prg_draw_"))
+    subprocess.run(f"git -C {ROOT} archive HEAD rtl | tar -x -C {work}", shell=True, check=True)
+    units = args.units.split(",")
+    texts = {unit: (work / "rtl" / f"{unit}.sv").read_text() for unit in units}
+    candidates = {unit: logic_lines(texts[unit]) for unit in units}
+    share = quotas({unit: len(lines) for unit, lines in candidates.items()}, args.count)
+
+    # Each unit splits its share evenly, and odd shares alternate so the whole draw is half control
+    wanted = {}
+    extra_kind = "control"
+    for unit in sorted(units, key=lambda u: -share[u]):
+        half = share[unit] // 2
+        wanted[(unit, "control")] = wanted[(unit, "data")] = half
+        if share[unit] % 2:
+            wanted[(unit, extra_kind)] += 1
+            extra_kind = "data" if extra_kind == "control" else "control"
+
+    drawn = []
+    for unit in units:
+        path = f"rtl/{unit}.sv"
+        lines = dict(candidates[unit])
+        for kind in ("control", "data"):
+            pool = []
+            for number, code in candidates[unit]:
+                (prefix, body, _), form = split(code)
+                if (path, code) not in taken and is_control(prefix, body, form) == (kind == "control"):
+                    pool.append(number)
+            need = wanted[(unit, kind)]
+            for number in map(int, shuffled(pool, f"albany-ptr/{args.round}/{unit}/{kind}", work)):
+                if need == 0:
+                    break
+                faults = dict(operators(lines[number], texts[unit]))
+                if not faults:
+                    continue
+                name = shuffled(sorted(faults), f"albany-ptr/{args.round}/{path}:{number}", work)[0]
+                source = texts[unit].splitlines(keepends=True)
+                source[number - 1] = source[number - 1].replace(lines[number], faults[name], 1)
+                if not builds(texts, path, "".join(source), work):
+                    print(f"{path}:{number} {name} does not build, skipped")
+                    continue
+                drawn.append((path, number, kind, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
+                need -= 1
+            if need:
+                print(f"{unit}: only {wanted[(unit, kind)] - need} {kind} lines could be drawn")
+    shutil.rmtree(work)
+
+    first = len(rows) + 1
+    for offset, (path, number, kind, old, new, test) in enumerate(drawn):
+        rows.append(dict(zip(COLUMNS, [f"M{first + offset:02d}", path, str(number), kind, old, new, test, "", ""])))
+    with TABLE.open("w", newline="") as table:
+        table.write(NOTICE + "\n")
+        writer = csv.DictWriter(table, COLUMNS, delimiter="\t", lineterminator="\n", quoting=csv.QUOTE_NONE,
+                                escapechar="\\")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(drawn)} rows added, {len(rows)} in the table")
+    print("lines of logic: " + ", ".join(f"{unit} {len(candidates[unit])}" for unit in units))
+
+
+if __name__ == "__main__":
+    main()
