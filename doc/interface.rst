@@ -729,7 +729,8 @@ A command is judged on the state of the cycle before its BVALID is first
 asserted. A command whose address and data handshakes both complete in or after
 the first cycle in which STATUS.INIT_DONE reads one is therefore never refused
 for initialisation. STATUS.COMMIT_BUSY is set from the cycle after the BVALID
-of an accepted COMMIT until the copy ends.
+of an accepted COMMIT until the copy ends. The port answers at most one write
+every two cycles, so the command after a COMMIT always sees COMMIT_BUSY set.
 
 .. list-table::
    :header-rows: 1
@@ -778,7 +779,7 @@ output beat is transferred. A report is counted when it commits, or when it is
 dropped as malformed. COUNTER_CLEAR sets every counter to zero. An event in the
 cycle before its BVALID is lost, and events from the BVALID cycle on are
 counted. STATUS.SATURATION_SEEN is set when a commit saturates a ledger entry
-and stays set until reset.
+and stays set until reset. A restore neither sets nor clears it.
 
 Reset and initialisation
 ------------------------
@@ -797,7 +798,7 @@ table commands answer SLVERR. After initialisation both banks of both limit
 tables are zero, no reference price is valid, the ledger and the open-order
 table are empty, every bucket is empty with last window zero, and the active
 bank is 0. CONTROL, ACCOUNT_KILL, GLOBAL_RATE, the staging registers and the
-counters are zero, and WINDOW_LENGTH is 36000.
+counters and DEBUG_STATUS are zero, and WINDOW_LENGTH is 36000.
 
 A reset clears positions that correspond to real fills. Software must keep
 CONTROL.KILL set after a reset until it has restored the positions with

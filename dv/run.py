@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Build the gate with Verilator and run the top-level cocotb tests.
 
-Usage: python3 dv/run.py [--build DIR] [--only NAME,...] [--sets small,default] [--list]
+Usage: python3 dv/run.py [--build DIR] [--rtl DIR] [--only NAME,...] [--sets NAME,...] [--coverage] [--list]
 """
 
 import argparse
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -24,19 +25,31 @@ KNOWN_ISSUES = DV / "known_issues.txt"
 PARAMETER_SETS = {
     "small": {"ACCOUNTS": 4, "INSTRUMENTS": 256, "OPEN_ORDERS": 512},
     "default": {"ACCOUNTS": 16, "INSTRUMENTS": 1024, "OPEN_ORDERS": 4096},
+    "corner_a": {"ACCOUNTS": 4, "INSTRUMENTS": 256, "OPEN_ORDERS": 8192},
+    "corner_b": {"ACCOUNTS": 64, "INSTRUMENTS": 4096, "OPEN_ORDERS": 512},
+    "mid": {"ACCOUNTS": 8, "INSTRUMENTS": 512, "OPEN_ORDERS": 2048},
     "max": {"ACCOUNTS": 64, "INSTRUMENTS": 4096, "OPEN_ORDERS": 8192},
 }
-DEFAULT_SETS = ("small", "default")
+DEFAULT_SETS = ("small", "default", "corner_a", "corner_b", "mid")
 
-# Test modules in priority order, each with the parameter sets it runs on and its time limit in seconds.
+FULL = ("small", "default")
+CORNERS = ("corner_a", "corner_b", "mid")
+SHORT_RANDOM = {"PRG_RANDOM_ORDERS": "400"}
+STATEFUL_SUBSET = ("fill_meets_order_every_offset", "full_set_and_token_cases")
+
+# Runs in priority order: test module, parameter sets, time limit in seconds, tests (None for all), environment.
 PLAN = [
-    ("test_smoke", ("small", "default", "max"), 600),
-    ("test_random", ("small", "default"), 600),
-    ("test_throughput", ("small", "default", "max"), 600),
-    ("test_corners", ("small",), 600),
-    ("test_stateful", ("small",), 600),
-    ("test_registers", ("small", "default"), 600),
-    ("test_reset", ("small",), 300),
+    ("test_smoke", FULL + CORNERS + ("max",), 600, None, {}),
+    ("test_random", FULL, 600, None, {}),
+    ("test_random", CORNERS, 600, None, SHORT_RANDOM),
+    ("test_throughput", FULL + ("max",), 600, None, {}),
+    ("test_corners", ("small",), 600, None, {}),
+    ("test_stateful", ("small",), 600, None, {}),
+    ("test_stateful", CORNERS, 600, STATEFUL_SUBSET, {}),
+    ("test_review", FULL, 600, None, {}),
+    ("test_registers", FULL, 600, None, {}),
+    ("test_reset", ("small",), 300, None, {}),
+    ("test_reset", ("corner_a",), 300, ("reset_each_port_then_first_cycle",), {}),
 ]
 
 SEED = 20240611
@@ -51,28 +64,44 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O3",
 ]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+STATS_FILE = "stats.jsonl"
+RESULTS_FILE = "results.txt"
 
 
-def rtl_sources():
+def rtl_folder(option):
+    """The folder that holds prg.f and the sources; a repository root is also accepted."""
+    folder = Path(option).resolve() if option else ROOT / "rtl"
+    if not (folder / "prg.f").exists() and (folder / "rtl" / "prg.f").exists():
+        folder = folder / "rtl"
+    return folder
+
+
+def rtl_sources(rtl):
+    # File list entries name rtl/FILE relative to the repository, so they are mapped into the chosen folder.
     files = []
-    for line in (ROOT / "rtl" / "prg.f").read_text().splitlines():
+    for line in (rtl / "prg.f").read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith(("+", "-")):
-            files.append(ROOT / line)
+        if not line or line.startswith(("+", "-")):
+            continue
+        parts = Path(line).parts
+        files.append(rtl.joinpath(*parts[1:]) if parts[0] == "rtl" else ROOT / line)
     return files
 
 
-def build_stamp(params):
-    digest = hashlib.sha256(repr((sorted(params.items()), BUILD_ARGS)).encode())
-    for path in rtl_sources() + [ROOT / "rtl" / "prg.f"]:
+def build_stamp(rtl, params, args):
+    digest = hashlib.sha256(repr((sorted(params.items()), args)).encode())
+    for path in rtl_sources(rtl) + [rtl / "prg.f"]:
+        digest.update(str(path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()
 
 
-def build(build_dir, params):
-    """Build unless the folder already holds a build of the same sources and parameters."""
+def build(build_dir, rtl, params, args):
+    """Build unless the folder already holds a build of the same sources, parameters and arguments."""
     stamp = build_dir / "build.stamp"
-    wanted = build_stamp(params)
+    wanted = build_stamp(rtl, params, args)
     if stamp.exists() and stamp.read_text() == wanted and (build_dir / "prg_top").exists():
         return
     if stamp.exists():
@@ -82,11 +111,11 @@ def build(build_dir, params):
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = cocotb_runner.get_runner("verilator")
     runner.build(
-        sources=rtl_sources(),
-        includes=[ROOT / "rtl"],
+        sources=rtl_sources(rtl),
+        includes=[rtl],
         hdl_toplevel="prg_top",
         parameters=params,
-        build_args=BUILD_ARGS,
+        build_args=args,
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
         log_file=build_dir / "build.log",
@@ -94,13 +123,20 @@ def build(build_dir, params):
     stamp.write_text(wanted)
 
 
-def run_child(build_dir, set_name, module, results, testcase):
+def simulation_seed(set_name):
+    return (SEED + sum(ord(c) for c in set_name)) % 1000 + 1
+
+
+def run_child(build_dir, set_name, module, results, testcase, coverage):
     from cocotb_tools import runner as cocotb_runner
 
     params = PARAMETER_SETS[set_name]
     runner = cocotb_runner.get_runner("verilator")
     env = {f"PRG_{k}": str(v) for k, v in params.items()}
     sys.path[:0] = [str(DV), str(TESTS)]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{simulation_seed(set_name)}"]
+    if coverage:
+        plusargs.append(f"+verilator+coverage+file+{Path(results).parent / COVERAGE_FILE}")
     runner.test(
         test_module=module,
         hdl_toplevel="prg_top",
@@ -109,7 +145,7 @@ def run_child(build_dir, set_name, module, results, testcase):
         test_dir=Path(results).parent,
         results_xml=results,
         seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED % 1000 + 1}"],
+        plusargs=plusargs,
         extra_env=env,
         testcase=testcase or None,
         log_file=Path(results).parent / "sim.log",
@@ -156,11 +192,94 @@ def parse_results(path):
     return outcome
 
 
+# MEASURED TARGETS
+
+
+class Targets:
+    def __init__(self):
+        self.ready = {"pass": {}, "reject": {}}
+        self.random_cycles = {}
+        self.stalled_cycles = {}
+        self.tready_drops = 0
+        self.cycles_outputs_ready = 0
+        self.throughput = []
+
+    def add(self, set_name, path):
+        if not path.exists():
+            return
+        for line in path.read_text().splitlines():
+            record = json.loads(line)
+            for kind in ("pass", "reject"):
+                merge(self.ready[kind], record["latency_" + kind])
+            if record.get("module") == "test_random":
+                merge(self.random_cycles, record["latency_cycles"])
+            if record["backpressure"]:
+                merge(self.stalled_cycles, record["latency_cycles"])
+            self.tready_drops += record["tready_drops"]
+            self.cycles_outputs_ready += record["cycles_outputs_ready"]
+            if "throughput" in record:
+                self.throughput.append((set_name, record["throughput"]))
+
+    def table(self):
+        rows = [("Target", "Required", "Measured")]
+        for kind, name in (("pass", "passed"), ("reject", "rejected")):
+            table = self.ready[kind]
+            rows.append((f"latency in ready cycles, {name} orders", "12", span(table)))
+        rows.append(("latency in clock cycles, random traffic with backpressure", "-", span(self.random_cycles)))
+        rows.append(("latency in clock cycles, all tests with backpressure", "-", span(self.stalled_cycles)))
+        for set_name, t in self.throughput:
+            rows.append((
+                f"sustained order rate, orders per cycle ({set_name})",
+                "0.250",
+                f"{t['orders'] / t['cycles']:.3f} ({t['orders']} orders in {t['cycles']} cycles, "
+                f"reports {t['reports'] / t['cycles']:.3f} per cycle)",
+            ))
+            rows.append((
+                f"order tready low with tvalid high, throughput test ({set_name})",
+                "0",
+                str(t["stalls"]),
+            ))
+        rows.append((
+            "order tready low with both outputs ready, all tests",
+            "never",
+            f"{self.tready_drops} of {self.cycles_outputs_ready} cycles",
+        ))
+        widths = [max(len(row[i]) for row in rows) for i in range(3)]
+        lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in rows]
+        lines.insert(1, "  ".join("-" * width for width in widths))
+        return "\n".join(lines)
+
+
+def merge(total, table):
+    for key, count in table.items():
+        total[int(key)] = total.get(int(key), 0) + count
+
+
+def span(table):
+    if not table:
+        return "no orders"
+    count = sum(table.values())
+    values = sorted(table)
+    seen = 0
+    median = values[0]
+    for value in values:
+        seen += table[value]
+        if 2 * seen >= count:
+            median = value
+            break
+    if values[0] == values[-1]:
+        return f"{values[0]} for all {count} orders"
+    return f"min {values[0]}, median {median}, max {values[-1]} over {count} orders"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="build folder")
+    parser.add_argument("--rtl", default="", help="folder holding prg.f and the RTL (default: the repository's rtl/)")
     parser.add_argument("--only", default="", help="comma-separated test modules or module.test names")
-    parser.add_argument("--sets", default="", help="parameter sets to run: small, default (both by default), max")
+    parser.add_argument("--sets", default="", help=f"parameter sets to run, of {', '.join(PARAMETER_SETS)} "
+                        f"(default {','.join(DEFAULT_SETS)})")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--child", nargs=4, help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -168,33 +287,48 @@ def main():
     if args.child:
         build_dir, set_name, module, results = args.child
         testcase = os.environ.get("PRG_TESTCASE", "")
-        run_child(Path(build_dir), set_name, module, Path(results), testcase)
+        run_child(Path(build_dir), set_name, module, Path(results), testcase, args.coverage)
         return 0
 
     build_root = Path(args.build).resolve()
+    rtl = rtl_folder(args.rtl)
+    if not (rtl / "prg.f").exists():
+        print(f"no prg.f in {rtl}")
+        return 1
     only = [x for x in args.only.split(",") if x]
     sets = [x for x in args.sets.split(",") if x] or list(DEFAULT_SETS)
+    unknown = [x for x in sets if x not in PARAMETER_SETS]
+    if unknown:
+        print(f"unknown parameter sets: {', '.join(unknown)}; known: {', '.join(PARAMETER_SETS)}")
+        return 1
     known = read_known_issues()
+    build_args = BUILD_ARGS + (COVERAGE_ARGS if args.coverage else [])
 
     jobs = []
-    for module, module_sets, limit in PLAN:
+    for module, module_sets, limit, subset, extra_env in PLAN:
         names = declared_tests(module)
+        if subset is not None:
+            names = [n for n in names if n in subset]
         if only:
             picked = [n for n in names if module in only or f"{module}.{n}" in only]
         else:
             picked = names
+        filtered = len(picked) != len(declared_tests(module))
         for set_name in module_sets:
             if set_name in sets and picked:
-                jobs.append((module, set_name, limit, picked, len(picked) != len(names)))
+                jobs.append((module, set_name, limit, picked, filtered, extra_env))
 
     if args.list:
-        for module, set_name, _, picked, _ in jobs:
+        for module, set_name, _, picked, _, _ in jobs:
             for name in picked:
                 print(f"{module}.{name}@{set_name}")
         return 0
 
+    run_start = time.time()
     rows = []
     failures = 0
+    targets = Targets()
+    coverage_files = []
     if not only or "model" in only:
         start = time.time()
         check = subprocess.run([sys.executable, "-m", "unittest", "-q", "model.test_gate"], cwd=DV,
@@ -206,15 +340,15 @@ def main():
         rows.append(("model.test_gate", "-", shown, None, f"{time.time() - start:.1f}", ""))
     missing = [tool for tool in ("verilator", "make", "g++") if shutil.which(tool) is None]
     built = {}
-    for module, set_name, limit, picked, filtered in jobs:
-        build_dir = build_root / set_name
+    for module, set_name, limit, picked, filtered, extra_env in jobs:
+        build_dir = build_root / (f"{set_name}-coverage" if args.coverage else set_name)
         if set_name not in built:
             start = time.time()
             if missing:
                 built[set_name] = f"missing tools: {', '.join(missing)}"
             else:
                 try:
-                    build(build_dir, PARAMETER_SETS[set_name])
+                    build(build_dir, rtl, PARAMETER_SETS[set_name], build_args)
                     built[set_name] = None
                 except BaseException as exc:  # the runner raises SystemExit or CalledProcessError on errors
                     built[set_name] = f"build failed ({type(exc).__name__}), see {build_dir / 'build.log'}"
@@ -222,16 +356,20 @@ def main():
                   f"in {time.time() - start:.0f} s", flush=True)
         work = build_dir / module
         results = work / "results.xml"
-        if results.exists():
-            results.unlink()
+        for stale in (results, work / STATS_FILE, work / COVERAGE_FILE):
+            if stale.exists():
+                stale.unlink()
         work.mkdir(parents=True, exist_ok=True)
         note = built[set_name]
         elapsed = 0.0
         if note is None:
             env = dict(os.environ)
+            env.update(extra_env)
             env["PRG_TESTCASE"] = ",".join(picked) if filtered else ""
+            env["PRG_STATS"] = str(work / STATS_FILE)
+            env["PRG_MODULE"] = module
             cmd = [sys.executable, str(Path(__file__).resolve()), "--child", str(build_dir), set_name, module,
-                   str(results)]
+                   str(results)] + (["--coverage"] if args.coverage else [])
             start = time.time()
             proc = subprocess.Popen(cmd, env=env, start_new_session=True,
                                     stdout=open(work / "run.log", "w"), stderr=subprocess.STDOUT)
@@ -242,6 +380,9 @@ def main():
                 proc.wait()
                 note = f"timeout after {limit} s"
             elapsed = time.time() - start
+            targets.add(set_name, work / STATS_FILE)
+            if args.coverage and (work / COVERAGE_FILE).exists():
+                coverage_files.append(work / COVERAGE_FILE)
         outcome = parse_results(results)
         for name in picked:
             full = f"{module}.{name}"
@@ -271,6 +412,22 @@ def main():
     for row in rows:
         counts[row[2]] = counts.get(row[2], 0) + 1
     print("totals: " + ", ".join(f"{k} {v}" for k, v in sorted(counts.items())))
+    print(f"run time {time.time() - run_start:.0f} s")
+
+    if jobs:
+        build_root.mkdir(parents=True, exist_ok=True)
+        table = targets.table()
+        (build_root / RESULTS_FILE).write_text(table + "\n")
+        print()
+        print(table)
+        print(f"measured targets written to {build_root / RESULTS_FILE}")
+    if args.coverage:
+        print()
+        print("coverage data, one file per test module and parameter set:")
+        for path in coverage_files:
+            print(f"  {path}")
+        if not coverage_files:
+            print("  none written")
     return 1 if failures else 0
 
 

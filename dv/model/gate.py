@@ -51,6 +51,7 @@ REPORT_QUEUE_LIMIT = 3
 REPORT_SLOT_BOUND = 3
 REFILL_WINDOWS_MAX = 65535
 INIT_SLACK = 64
+STATUS_SETTLE = 4
 
 POSITION_MAX = (1 << 47) - 1
 POSITION_MIN = -(1 << 47)
@@ -210,15 +211,16 @@ class Report:
 
 
 class PendingRead:
-    __slots__ = ("address", "issue_cycle", "evaluate", "alternatives", "time", "window")
+    __slots__ = ("address", "issue_cycle", "evaluate", "alternatives", "time", "window", "start")
 
-    def __init__(self, address, issue_cycle, evaluate, time, window):
+    def __init__(self, address, issue_cycle, evaluate, time, window, start=None):
         self.address = address
         self.issue_cycle = issue_cycle
         self.evaluate = evaluate
         self.alternatives = []
         self.time = time
         self.window = window
+        self.start = start
 
 
 @dataclass
@@ -245,6 +247,10 @@ class Stats:
     stall_stages: dict = field(default_factory=dict)
     report_stall_cycles: int = 0
     reject_codes: dict = field(default_factory=dict)
+    cycles_outputs_ready: int = 0
+    tready_drops: int = 0
+    output_stall_cycles: int = 0
+    debug_clear_seen: int = 0
 
     def add(self, table, value):
         table[value] = table.get(value, 0) + 1
@@ -346,15 +352,18 @@ class GateModel:
         self.buckets = {}
         self.global_bucket = (0, 0)
         self.counters = dict.fromkeys(COUNTER_ADDRESSES, 0)
-        self.counter_clear = False
         self.last_counter_event = -(1 << 30)
         self.commit_cycle = None
         self.busy_known_clear = True
         self.ledger_read_cycle = None
         self.oot_read_cycle = None
+        self.debug_done_seen = {}
+        self.debug_unsure_commands = []
+        self.unsure_responses = {}
         self.saturation_seen = False
+        self.saturation_cycle = None
         self.restored_keys = set()
-        self.saturation_ambiguous = False
+        self.restored_saturated = False
         self.positions = {}
         self.key_tokens = {}
         self.control_write_cycle = None
@@ -434,21 +443,32 @@ class GateModel:
             return bool(self.regs[Reg.ACCOUNT_KILL_LO] >> account & 1)
         return bool(self.regs[Reg.ACCOUNT_KILL_HI] >> (account - 32) & 1)
 
-    def busy(self):
-        """True or False when COMMIT_BUSY is certain in this cycle, None while the copy may or may not be done."""
+    def busy(self, cycle):
+        """COMMIT_BUSY in the given cycle: True or False when certain, None while the copy may be done."""
         if self.commit_cycle is None or self.busy_known_clear:
             return False
-        elapsed = self.cycle - self.commit_cycle
-        if 0 < elapsed < self.instruments:
+        elapsed = cycle - self.commit_cycle
+        if elapsed <= 0:
+            return False
+        if elapsed < self.instruments:
             return True
         return None
 
-    def debug_running(self, read_cycle):
-        if read_cycle is None:
+    def debug_running(self, table, cycle):
+        """Whether a debug read of the table runs in the given cycle: False, or None when it may still run."""
+        read_cycle = self.ledger_read_cycle if table == DEBUG_LEDGER_DONE else self.oot_read_cycle
+        if read_cycle is None or cycle < read_cycle:
             return False
-        if self.cycle - read_cycle <= DEBUG_READ_CYCLES:
+        done = self.debug_done_seen.get(table)
+        if done is not None and done > read_cycle and cycle >= done:
+            return False
+        if cycle - read_cycle <= DEBUG_READ_CYCLES:
             return None
         return False
+
+    def command_init_done(self):
+        """Initialisation as a command sees it, in the cycle before its BVALID."""
+        return self.init_done and self.init_done_cycle < self.cycle
 
     def ledger_key(self):
         key = self.regs[Reg.LEDGER_KEY]
@@ -486,6 +506,12 @@ class GateModel:
         if not self.init_done and (s.order_ready or s.report_ready or s.refp_ready):
             self._init_finished(s)
 
+        # The clear takes effect before the events of its BVALID cycle are counted.
+        if s.csr_write is not None and s.csr_write[0] == Reg.COUNTER_CLEAR and s.csr_write[2] == Resp.OKAY:
+            for address in self.counters:
+                self.counters[address] = 0
+            self._count_event()
+
         ready = self._check_output_register(s)
         if self.init_done:
             self.stats.cycles_after_init += 1
@@ -493,6 +519,11 @@ class GateModel:
                 self.stats.order_stall_cycles += 1
             if s.report_valid and not s.report_ready:
                 self.stats.report_stall_cycles += 1
+            if s.fwd_ready and s.rej_ready:
+                self.stats.cycles_outputs_ready += 1
+                self.stats.tready_drops += not s.order_ready
+            if (s.fwd_valid and not s.fwd_ready) or (s.rej_valid and not s.rej_ready):
+                self.stats.output_stall_cycles += 1
             if s.kill != self.prev_kill:
                 self.kill_change_cycle = self.cycle
 
@@ -523,7 +554,7 @@ class GateModel:
 
         self.ref_write_cycle = None
         if s.csr_write is not None:
-            self._csr_write(*s.csr_write, index)
+            self._csr_write(*s.csr_write)
         self._side_port(s)
 
         if ready:
@@ -532,10 +563,6 @@ class GateModel:
 
         self._report_beat(s)
         self._step_window()
-        if self.counter_clear:
-            for address in self.counters:
-                self.counters[address] = 0
-            self.counter_clear = False
         self.prev_kill = s.kill
         self.prev = s
 
@@ -856,17 +883,22 @@ class GateModel:
         if breach:
             self.error(f"model: {order} passes although it breaches its limit by independent exposure")
 
+    def _saturated(self):
+        if not self.saturation_seen:
+            self.saturation_seen = True
+            self.saturation_cycle = self.cycle
+
     def _clamp_open(self, entry, value):
         if value > OPEN_MAX or value < 0:
             entry.saturated = True
-            self.saturation_seen = True
+            self._saturated()
             return OPEN_MAX if value > OPEN_MAX else 0
         return value
 
     def _clamp_position(self, entry, value):
         if value > POSITION_MAX or value < POSITION_MIN:
             entry.saturated = True
-            self.saturation_seen = True
+            self._saturated()
             return POSITION_MAX if value > POSITION_MAX else POSITION_MIN
         return value
 
@@ -1013,30 +1045,33 @@ class GateModel:
 
     # REGISTER WRITES
 
-    def _csr_write(self, address, data, resp, index):
-        allowed, action = self._write_decision(address, data, index)
+    def _csr_write(self, address, data, resp):
+        allowed, action = self._write_decision(address, data)
         for pending in self.pending_reads:
             if pending.address == address:
                 pending.alternatives.append(data)
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
             self.error(f"CSR write {address:#05x} <= {data:#010x}: response {resp}, expected {names}")
+        if self.debug_unsure_commands and self.debug_unsure_commands[-1][3] == self.cycle:
+            self.unsure_responses[self.cycle] = resp
         if resp == Resp.OKAY and action is not None:
             action()
         if address == Reg.CONTROL:
             self.control_write_cycle = self.cycle
         self._emit("csr_write", (address, data, resp))
 
-    def _write_decision(self, address, data, index):
+    def _write_decision(self, address, data):
         regs = self.regs
-        init = self.init_done
+        init = self.command_init_done()
+        judged = self.cycle - 1
         if address in regs:
             return OKAY_ONLY, lambda: regs.__setitem__(address, data)
         if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
 
             def store():
                 self.ledger_data[(address - Reg.LEDGER_DATA0) // 4] = data
-                if self.debug_running(self.ledger_read_cycle) is not False:
+                if self.debug_running(DEBUG_LEDGER_DONE, self.cycle) is not False:
                     self.ledger_data_known = False
 
             return OKAY_ONLY, store
@@ -1051,35 +1086,51 @@ class GateModel:
                 return SLVERR_ONLY, None
             return OKAY_ONLY, lambda: self._do_ref_write(data & MASK16)
         if address == Reg.COUNTER_CLEAR:
-            return OKAY_ONLY, lambda: setattr(self, "counter_clear", True)
+            return OKAY_ONLY, None
         if address == Reg.LEDGER_READ:
             if not init or not self.ledger_key_valid():
                 return SLVERR_ONLY, None
-            running = self.debug_running(self.ledger_read_cycle)
-            return (ANY_RESP if running is None else OKAY_ONLY), self._do_ledger_read
+            return self._debug_command(DEBUG_LEDGER_DONE, self._do_ledger_read)
         if address == Reg.OOT_READ:
             if not init or regs[Reg.OOT_SET] >= self.sets:
                 return SLVERR_ONLY, None
-            running = self.debug_running(self.oot_read_cycle)
-            return (ANY_RESP if running is None else OKAY_ONLY), self._do_oot_read
+            return self._debug_command(DEBUG_OOT_DONE, self._do_oot_read)
         if address == Reg.LEDGER_WRITE:
             if not init or not (regs[Reg.CONTROL] & 1) or not self.ledger_key_valid():
                 return SLVERR_ONLY, None
-            strict, boundary = self._events_between_slot_and_commit(index)
+            running = self.debug_running(DEBUG_LEDGER_DONE, judged)
+            if running is None:
+                self._remember_unsure(DEBUG_LEDGER_DONE)
+            strict, boundary = self._events_between_slot_and_commit(judged)
             if strict:
                 return SLVERR_ONLY, None
-            if boundary:
-                self.note("LEDGER_WRITE at the slot or commit cycle of an event; either response accepted")
+            if boundary or running is None:
+                self.note("LEDGER_WRITE beside an event's slot or commit, or a running ledger read; either response")
                 return ANY_RESP, self._do_ledger_write
             return OKAY_ONLY, self._do_ledger_write
         if self._read_only(address):
-            return ANY_RESP, None
+            return OKAY_ONLY, None
         return SLVERR_ONLY, None
+
+    def _debug_command(self, table, action):
+        running = self.debug_running(table, self.cycle - 1)
+        if running is None:
+            self._remember_unsure(table)
+            return ANY_RESP, action
+        return OKAY_ONLY, action
+
+    def _remember_unsure(self, table):
+        """Keep a command judged while a debug read may run, to check it once DEBUG_STATUS shows the read ran."""
+        start = self.ledger_read_cycle if table == DEBUG_LEDGER_DONE else self.oot_read_cycle
+        self.debug_unsure_commands.append((table, start, self.cycle - 1, self.cycle))
+        del self.debug_unsure_commands[:-16]
+        kept = {entry[3] for entry in self.debug_unsure_commands}
+        self.unsure_responses = {c: r for c, r in self.unsure_responses.items() if c in kept}
 
     def _table_command(self, init, index_ok, action):
         if not init or index_ok is False:
             return SLVERR_ONLY, None
-        busy = self.busy()
+        busy = self.busy(self.cycle - 1)
         if busy:
             return SLVERR_ONLY, None
         if busy is None:
@@ -1089,16 +1140,22 @@ class GateModel:
                 action()
 
             return ANY_RESP, act
+        if self.commit_cycle == self.cycle - 1:
+            self.note("table command in the cycle after a COMMIT's BVALID, before COMMIT_BUSY is set")
         return OKAY_ONLY, action
 
-    def _events_between_slot_and_commit(self, index):
+    def _events_between_slot_and_commit(self, judged):
+        """Events between their slot and their commit in the judged cycle; the ends of that span are unclear."""
         strict = boundary = False
         for event in self.inflight.values():
-            at_commit = index is not None and event.slot + COMMIT_DELAY == index
-            if event.slot_cycle == self.cycle or at_commit:
+            if event.slot_cycle > judged:
+                continue
+            if event.slot_cycle == judged:
                 boundary = True
             else:
                 strict = True
+        if self.commit_cycles and self.commit_cycles[-1] == judged:
+            boundary = True
         return strict, boundary
 
     def _do_commit(self):
@@ -1155,8 +1212,8 @@ class GateModel:
             saturated=bool(d[1] >> 31 & 1),
         )
         self.restored_keys.add(key)
-        if d[1] >> 31 & 1 or self.saturation_seen:
-            self.saturation_ambiguous = True
+        if d[1] >> 31 & 1:
+            self.restored_saturated = True
 
     # REGISTER READS
 
@@ -1206,13 +1263,19 @@ class GateModel:
         return MASK32
 
     def _csr_read_issue(self, address):
-        self.pending_reads.append(PendingRead(address, self.cycle, self._read_rule(address), self.time, self.win_w))
+        start = None
+        if address == Reg.DEBUG_STATUS:
+            start = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
+        pending = PendingRead(address, self.cycle, self._read_rule(address), self.time, self.win_w, start)
+        self.pending_reads.append(pending)
 
     def _csr_read_done(self, data, resp):
         if not self.pending_reads:
             self.error("CSR read data without a read address")
             return
         pending = self.pending_reads.popleft()
+        if pending.address == Reg.DEBUG_STATUS and resp == Resp.OKAY:
+            self._debug_status_seen(pending, data)
         rule = pending.evaluate(pending.issue_cycle)
         if rule is None:
             self.stats.reads_skipped += 1
@@ -1283,34 +1346,41 @@ class GateModel:
         if address in self.counters:
             return self._counter_rule(address)
         if self._write_only(address):
-            return lambda issue: None
+            return lambda issue: ([0], MASK32, ok)
         return lambda issue: ([0], MASK32, SLVERR_ONLY)
 
     def _status_rule(self):
         init_known = self.init_done and self.init_done_cycle < self.cycle - 1
         bank = self.active_bank
-        busy = self.busy()
+        busy = self.busy(self.cycle)
+        commit_before = self.commit_cycle
         kill_stable = self.kill_change_cycle < self.cycle - 1
         kill = bool(self.regs[Reg.CONTROL] & 1) or bool(self.prev_kill)
-        saturation = self.saturation_seen
+        saturation = self.saturation_seen and self.cycle - self.saturation_cycle > STATUS_SETTLE
+        saturation_clear = not self.saturation_seen and not self.restored_saturated
 
         def rule(issue):
-            value = STATUS_ACTIVE_BANK if bank else 0
-            mask = STATUS_ACTIVE_BANK
+            value = mask = 0
+            # A COMMIT from the read's own cycle on may or may not show in bank and busy.
+            if self.commit_cycle == commit_before:
+                value |= STATUS_ACTIVE_BANK if bank else 0
+                mask |= STATUS_ACTIVE_BANK
+                if busy is not None:
+                    value |= STATUS_COMMIT_BUSY if busy else 0
+                    mask |= STATUS_COMMIT_BUSY
             if init_known:
                 value |= STATUS_INIT_DONE
                 mask |= STATUS_INIT_DONE
             elif not self.init_done:
                 mask |= STATUS_INIT_DONE
-            if busy is not None:
-                value |= STATUS_COMMIT_BUSY if busy else 0
-                mask |= STATUS_COMMIT_BUSY
             control_stable = self.control_write_cycle is None or self.control_write_cycle < issue
             if kill_stable and self.kill_change_cycle < issue and control_stable:
                 value |= STATUS_KILL_ACTIVE if kill else 0
                 mask |= STATUS_KILL_ACTIVE
-            if not self.saturation_ambiguous and self.saturation_seen == saturation:
-                value |= STATUS_SATURATION_SEEN if saturation else 0
+            if saturation:
+                value |= STATUS_SATURATION_SEEN
+                mask |= STATUS_SATURATION_SEEN
+            elif saturation_clear and not self.saturation_seen:
                 mask |= STATUS_SATURATION_SEEN
             return [value], mask, OKAY_ONLY
 
@@ -1318,23 +1388,59 @@ class GateModel:
 
     def _debug_status_rule(self):
         value = mask = 0
-        for bit, read_cycle in ((DEBUG_LEDGER_DONE, self.ledger_read_cycle), (DEBUG_OOT_DONE, self.oot_read_cycle)):
+        starts = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
+        for bit, read_cycle in starts.items():
             if read_cycle is not None and self.cycle - read_cycle > DEBUG_READ_CYCLES:
                 value |= bit
                 mask |= bit
-        return lambda issue: ([value], mask, OKAY_ONLY)
 
-    def _debug_exact(self, read_cycle):
-        """A debug read is exact when no commit lies near it, because the data may lag by four slots."""
-        if read_cycle is None or self.cycle - read_cycle <= DEBUG_READ_CYCLES:
+        def rule(issue):
+            # A read started in the issue cycle or later may already have cleared its bit.
+            now = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
+            unsure = sum(bit for bit in starts if now[bit] != starts[bit])
+            return [value], mask & ~unsure, OKAY_ONLY
+
+        return rule
+
+    def _debug_status_seen(self, pending, data):
+        """A done bit read after its start shows the read finished by now; a clear one, that it ran until the issue."""
+        starts = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
+        for bit, read_cycle in starts.items():
+            if read_cycle is None or pending.issue_cycle <= read_cycle or pending.start[bit] != read_cycle:
+                continue
+            if data & bit:
+                if self.debug_done_seen.get(bit, -1) <= read_cycle:
+                    self.debug_done_seen[bit] = self.cycle
+                continue
+            # The bit is clear from the start to the end of the read, so the read ran in every cycle up to the issue.
+            self.stats.debug_clear_seen += 1
+            for table, start, judged, cycle in self.debug_unsure_commands:
+                if table == bit and start == read_cycle and read_cycle < judged <= pending.issue_cycle:
+                    resp = self.unsure_responses.get(cycle)
+                    if resp == Resp.OKAY:
+                        self.error(f"command with BVALID in cycle {cycle} accepted while the debug read started in "
+                                   f"cycle {read_cycle} still ran (DEBUG_STATUS clear at cycle {pending.issue_cycle})")
+
+    def _debug_exact(self, table, read_cycle, issue):
+        """Debug data is exact once the read is done and no commit lies near it, because it may lag four slots."""
+        if read_cycle is None:
+            return False
+        done = self.debug_done_seen.get(table)
+        if done is not None and done > read_cycle and issue >= done:
+            finished = done
+        elif issue - read_cycle > DEBUG_READ_CYCLES:
+            finished = read_cycle + DEBUG_READ_CYCLES
+        else:
             return False
         window_start = read_cycle - 2 * (COMMIT_DELAY + 4)
-        window_end = read_cycle + DEBUG_READ_CYCLES + COMMIT_DELAY + 4
+        window_end = finished + COMMIT_DELAY + 4
         return not any(window_start <= c <= window_end for c in self.commit_cycles)
 
     def _ledger_data_rule(self, word):
         masks = [MASK32, 1 << 31 | MASK16, MASK32, MASK16, MASK32, MASK16]
-        if self.ledger_read_cycle is not None and not self._debug_exact(self.ledger_read_cycle):
+        read_cycle = self.ledger_read_cycle
+        issue = self.cycle
+        if read_cycle is not None and not self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
             return lambda issue: None
         if not self.ledger_data_known:
             return lambda issue: None
@@ -1342,7 +1448,7 @@ class GateModel:
         return lambda issue: ([value], masks[word], OKAY_ONLY)
 
     def _oot_data_rule(self, word):
-        if self.oot_data is None or not self._debug_exact(self.oot_read_cycle):
+        if self.oot_data is None or not self._debug_exact(DEBUG_OOT_DONE, self.oot_read_cycle, self.cycle):
             return lambda issue: None
         value = self.oot_data[word]
         head = self.oot_data[word - word % OOT_WORDS_PER_WAY]

@@ -43,9 +43,9 @@ class Bench:
         for _ in range(INIT):
             self.cycle(init=False)
 
-    def cycle(self, rst_n=1, init=True, csr_write=None, gap=False):
+    def cycle(self, rst_n=1, init=True, csr_write=None, gap=False, read_issue=None, read_done=None):
         m = self.model
-        s = Cycle(rst_n=rst_n, kill=self.kill)
+        s = Cycle(rst_n=rst_n, kill=self.kill, csr_read_issue=read_issue, csr_read_done=read_done)
         if rst_n:
             if self.held is None:
                 self.held = m.expected_output(m.ready_index) if init else None
@@ -88,9 +88,18 @@ class Bench:
             self.cycle()
 
     def csr(self, address, data, expect=Resp.OKAY):
-        allowed, _ = self.model._write_decision(int(address), data, None)
-        assert expect in allowed, f"write {address:#x}: {expect} not in {allowed}"
+        before = len(self.model.errors)
         self.cycle(csr_write=(int(address), data, expect))
+        assert len(self.model.errors) == before, self.model.errors[before:]
+
+    def read(self, address, data, resp=Resp.OKAY):
+        """A read answered in the cycle after its address; returns the model errors it raised."""
+        before = len(self.model.errors)
+        self.cycle(read_issue=int(address))
+        self.cycle(read_done=(data, resp))
+        found = self.model.errors[before:]
+        del self.model.errors[before:]
+        return found
 
     def order(self, beats=4, tlast_at=None, **fields):
         beat0 = order_beat0(**fields)
@@ -437,15 +446,126 @@ class ModelTests(unittest.TestCase):
         b.drain()
         b.csr(Reg.LEDGER_WRITE, 0)
 
-    def test_counter_clear_loses_same_cycle_event(self):
+    def output_next(self):
+        """Step until the next cycle presents the first output beat of an order."""
+        m = self.b.model
+        for _ in range(64):
+            planned = m.plan.get(m.ready_index)
+            if planned is not None and planned[1] == 0:
+                return
+            self.b.cycle()
+        self.fail("no output planned")
+
+    def test_counter_clear_loses_event_before_bvalid(self):
         b = self.b
         b.configure()
         b.order(**base(token=1))
-        for _ in range(LATENCY):
-            b.cycle()
+        self.output_next()
+        b.cycle()
         b.csr(Reg.COUNTER_CLEAR, 0)
         b.drain()
         self.assertEqual(b.model.counter(Reg.FORWARDED), 0)
+
+    def test_counter_clear_counts_event_in_bvalid_cycle(self):
+        b = self.b
+        b.configure()
+        b.order(**base(token=1))
+        self.output_next()
+        b.csr(Reg.COUNTER_CLEAR, 0)
+        b.drain()
+        self.assertEqual(b.model.counter(Reg.FORWARDED), 1)
+
+    def test_table_command_judged_on_cycle_before_bvalid(self):
+        b = self.b
+        b.csr(Reg.INST_WRITE, 3, expect=Resp.SLVERR)
+        b.csr(Reg.INST_WRITE, 3)
+        b.csr(Reg.REF_WRITE, 3)
+
+    def test_commit_busy_from_cycle_after_bvalid(self):
+        b = self.b
+        b.cycle()
+        b.csr(Reg.COMMIT, 0)
+        b.csr(Reg.INST_WRITE, 3)
+        b.csr(Reg.ACCT_WRITE, 1, expect=Resp.SLVERR)
+        b.csr(Reg.COMMIT, 0, expect=Resp.SLVERR)
+        b.csr(Reg.REF_WRITE, 3)
+        self.assertEqual(b.read(Reg.STATUS, 0x7), [])
+        self.assertEqual(len(b.read(Reg.STATUS, 0x5)), 1)
+
+    def test_read_only_write_and_write_only_read(self):
+        b = self.b
+        b.configure()
+        for address in (Reg.ID, Reg.STATUS, Reg.FORWARDED, Reg.DEBUG_STATUS, Reg.OOT_DATA + 8):
+            b.csr(address, 0x55)
+        self.assertEqual(b.read(Reg.ID, 0x50524701), [])
+        for address in (Reg.COMMIT, Reg.COUNTER_CLEAR, Reg.INST_WRITE, Reg.LEDGER_WRITE, Reg.OOT_READ):
+            self.assertEqual(b.read(address, 0), [])
+            self.assertEqual(len(b.read(address, 1)), 1)
+            self.assertEqual(len(b.read(address, 0, Resp.SLVERR)), 1)
+
+    def test_unaligned_and_unmapped(self):
+        b = self.b
+        b.configure()
+        for address in (0x001, 0x00E, 0x083, 0x203, 0x028, 0x2B0):
+            b.csr(address, 1, expect=Resp.SLVERR)
+            self.assertEqual(b.read(address, 0, Resp.SLVERR), [])
+            self.assertEqual(len(b.read(address, 0)), 1)
+        self.assertEqual(b.read(Reg.CONTROL, 0), [])
+
+    def test_ledger_write_refused_while_ledger_read_runs(self):
+        b = self.b
+        b.configure()
+        b.csr(Reg.CONTROL, 1)
+        b.csr(Reg.LEDGER_KEY, 1 << 16 | 7)
+        b.csr(Reg.LEDGER_READ, 0)
+        b.cycle()
+        b.csr(Reg.LEDGER_WRITE, 0)
+        # DEBUG_STATUS still clear after the write shows that the read ran, so the write must have been refused.
+        found = b.read(Reg.DEBUG_STATUS, 0)
+        self.assertEqual(len(found), 1)
+        self.assertIn("still ran", found[0])
+        b.idle(20)
+        b.csr(Reg.LEDGER_WRITE, 0)
+
+    def test_saturation_seen_sticky(self):
+        b = self.b
+        b.configure(long_limit=(1 << 48) - 1, max_quantity=MASK32, collar=MASK32, price=0)
+        b.csr(Reg.CONTROL, 1)
+        b.csr(Reg.LEDGER_KEY, 1 << 16 | 7)
+        top = (1 << 47) - 100
+        for i, word in enumerate([top & MASK32, top >> 32, 0, 0, 0, 0]):
+            b.csr(Reg.LEDGER_DATA0 + 4 * i, word)
+        b.csr(Reg.LEDGER_WRITE, 0)
+        b.csr(Reg.CONTROL, 0)
+        self.assertEqual(b.read(Reg.STATUS, 0x5), [])
+        b.order(**base(token=1, quantity=10, price=0))
+        b.drain()
+        b.report(ReportType.PARTIAL_FILL, 1, 1000)
+        b.drain()
+        b.idle(8)
+        self.assertEqual(len(b.read(Reg.STATUS, 0x5)), 1)
+        b.csr(Reg.CONTROL, 1)
+        for i in range(6):
+            b.csr(Reg.LEDGER_DATA0 + 4 * i, 0)
+        b.csr(Reg.LEDGER_WRITE, 0)
+        b.csr(Reg.CONTROL, 0)
+        b.idle(8)
+        self.assertFalse(b.model.ledger_entry(1, 7).saturated)
+        self.assertEqual(b.read(Reg.STATUS, 0x15), [])
+        self.assertEqual(len(b.read(Reg.STATUS, 0x5)), 1)
+
+    def test_global_rate_at_stage4(self):
+        b = self.b
+        b.configure(global_rate=(0, 0), window_length=1)
+        # The first beat goes in the next cycle, so the write lands in stage 3, 4 and 5 in turn.
+        for token, stage in ((1, 3), (2, 4), (3, 5)):
+            b.order(**base(token=token))
+            for _ in range(stage):
+                b.cycle()
+            b.csr(Reg.GLOBAL_RATE, 1 | 1 << 16)
+            b.csr(Reg.GLOBAL_RATE, 0)
+            b.drain()
+        self.assertEqual(b.verdicts(), [int(Reason.GLOBAL_RATE), 0, int(Reason.GLOBAL_RATE)])
 
     def test_decode_roundtrip(self):
         beat0 = order_beat0(account=3, instrument=300, side=1, token=0xBEEF, quantity=7, price=-5)

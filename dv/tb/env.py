@@ -1,11 +1,13 @@
 """Top-level cocotb environment: bus wiring, drivers, the cycle monitor and the scoreboard."""
 
+import json
 import logging
 import os
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
 from cocotb_bus.bus import Bus
 from cocotbext.axi import (
@@ -136,6 +138,9 @@ class Monitor:
             if not s.rst_n or self.env.csr_outstanding or self.aw or self.w or self.prev_b or self.prev_r:
                 self._sample_csr(s)
             model.step(s)
+            self.env.ready_log.append((model.cycle, model.ready_index))
+            for hook in self.env.cycle_hooks:
+                hook(model.cycle)
             self.env._tick()
 
     def _sample_csr(self, s):
@@ -157,7 +162,11 @@ class Monitor:
                 self.model.error("BVALID or BRESP changed before BREADY")
         if bvalid and (self.prev_b is None or self.prev_b[1]):
             if self.aw and self.w:
-                s.csr_write = (self.aw.popleft(), self.w.popleft(), bresp)
+                (address, address_cycle), (data, data_cycle) = self.aw.popleft(), self.w.popleft()
+                s.csr_write = (address, data, bresp)
+                cycle = self.model.cycle + 1
+                self.env.write_log.append((cycle, address, bresp, max(address_cycle, data_cycle)))
+                del self.env.write_log[:-256]
             else:
                 self.model.error("BVALID without a completed write address and data")
         self.prev_b = (bvalid, bready, bresp) if bvalid else None
@@ -172,10 +181,11 @@ class Monitor:
             if self.prev_r is not None and not self.prev_r[1]:
                 self.model.error("RVALID dropped before RREADY")
             self.prev_r = None
+        cycle = self.model.cycle + 1
         if awvalid and awready:
-            self.aw.append(int(d.i_csr_awaddr.value))
+            self.aw.append((int(d.i_csr_awaddr.value), cycle))
         if wvalid and wready:
-            self.w.append(int(d.i_csr_wdata.value))
+            self.w.append((int(d.i_csr_wdata.value), cycle))
         if arvalid and arready:
             s.csr_read_issue = int(d.i_csr_araddr.value)
 
@@ -198,9 +208,14 @@ class Env:
         self.rejected = []
         self.verdicts = {}
         self.subscribers = []
+        self.results = {}
+        self.write_log = []  # (BVALID cycle, address, response, cycle both handshakes were done)
+        self.ready_log = deque(maxlen=8192)  # (cycle, ready cycles counted after it)
+        self.cycle_hooks = []  # called with the cycle number in the settled phase of every cycle
 
-        Clock(dut.i_clk, CLOCK_NS, unit="ns").start()
-        dut.i_rst_n.value = 0
+        # Hold reset before the first edge, because the assertions sample the random initial state otherwise.
+        dut.i_rst_n.value = Immediate(0)
+        Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
         dut.i_kill.value = 0
         dut.i_refp_valid.value = 0
         dut.i_refp_instrument.value = 0
@@ -574,9 +589,28 @@ class Env:
             model.error(f"reject sink holds {len(records)} records against {len(expected)} rejected, or bytes differ")
         summary = model.stats.summary()
         self.log.info("statistics:\n%s", summary)
+        self._write_stats()
         if strict and model.errors:
             raise AssertionError(f"{len(model.errors)} scoreboard errors, first: {model.errors[0]}")
         return summary
+
+    def _write_stats(self):
+        path = os.environ.get("PRG_STATS")
+        if not path:
+            return
+        stats = self.model.stats
+        record = dict(
+            module=os.environ.get("PRG_MODULE", ""),
+            latency_pass=stats.latency_pass,
+            latency_reject=stats.latency_reject,
+            latency_cycles=stats.latency_cycles,
+            backpressure=stats.output_stall_cycles > 0,
+            tready_drops=stats.tready_drops,
+            cycles_outputs_ready=stats.cycles_outputs_ready,
+        )
+        record.update(self.results)
+        with open(path, "a") as stream:
+            stream.write(json.dumps(record) + "\n")
 
 
 def random_pauses(rng, probability):

@@ -116,6 +116,32 @@ async def kill_bits_every_position(dut):
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def global_rate_at_stage4(dut):
+    env, rng = await prepared(dut, 7)
+    await env.write_ok(Reg.GLOBAL_RATE, 0)
+    outcomes = {}
+    stages = {}
+    for offset in range(-6, 9):
+        token = 0x710 + offset
+        start = env.cycle + 12
+        task = cocotb.start_soon(env.send_at(env.order_src, plain_order(rng, token), start))
+        await env.drive_at(start + offset - 2)
+        await env.write_ok(Reg.GLOBAL_RATE, 1 | 1 << 16)
+        opened = env.write_log[-1][0]
+        await env.write_ok(Reg.GLOBAL_RATE, 0)
+        await task
+        await env.quiesce()
+        probe = [o for o in env.forwarded + env.rejected if o.fields.token == token][-1]
+        outcomes[opened - start] = env.verdicts.get(token)
+        stages[opened - start] = probe.stage4_cycle - probe.cycle0
+    env.log.info("GLOBAL_RATE opened in cycle (relative to the first beat) -> reason: %s", outcomes)
+    env.finish()
+    assert set(stages.values()) == {4}, f"stage 4 not four cycles after the first beat: {stages}"
+    assert {0, Reason.GLOBAL_RATE} <= set(outcomes.values()), f"sweep missed one side: {outcomes}"
+    assert any(k == 4 and v == 0 for k, v in outcomes.items()), f"a write in the stage-4 cycle was missed: {outcomes}"
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def commit_in_burst(dut):
     env, rng = await prepared(dut, 4, max_quantity=100)
     offsets = set()

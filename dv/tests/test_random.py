@@ -1,5 +1,6 @@
 """Random mixed traffic: valid and malformed orders, reports, side-port writes and kills under backpressure."""
 
+import os
 import random
 
 import cocotb
@@ -9,7 +10,8 @@ from model.records import MASK16, SIDE_BUY, SIDE_SELL, Reason, Reg, ReportType
 from tb.env import AcctLimits, Env, InstLimits, budget_ns, phased_pauses, random_pauses
 from tb.stimulus import Session, Tokens, order_bytes, report_bytes
 
-ORDERS = 3000
+ORDERS = int(os.environ.get("PRG_RANDOM_ORDERS", 3000))
+FULL_RUN = 3000
 BUDGET_CYCLES = 200000
 
 OUTPUT_PHASES = [
@@ -26,7 +28,10 @@ class Traffic:
         self.rng = rng
         self.session = Session(env, rng)
         self.tokens = Tokens(rng, self.session)
-        self.accounts = list(range(min(env.accounts, 8)))
+        # Spread the accounts over the table, so the top entries and the upper kill register are used too.
+        count = env.accounts
+        picked = [0, 1, 2, count // 2 - 1, count // 2, count - 3, count - 2, count - 1]
+        self.accounts = sorted({a for a in picked if 0 <= a < count}) if count > 8 else list(range(count))
         self.instruments = {}
         self.refs = {}
         self.account_limits = {}
@@ -149,9 +154,11 @@ class Traffic:
                 await ClockCycles(env.dut.i_clk, self.rng.randint(1, 30))
                 env.dut.i_kill.value = 0
             elif roll < 0.9:
-                await env.write_ok(Reg.ACCOUNT_KILL_LO, 1 << self.rng.choice(self.accounts))
+                account = self.rng.choice(self.accounts)
+                register = Reg.ACCOUNT_KILL_LO if account < 32 else Reg.ACCOUNT_KILL_HI
+                await env.write_ok(register, 1 << (account % 32))
                 await ClockCycles(env.dut.i_clk, self.rng.randint(1, 60))
-                await env.write_ok(Reg.ACCOUNT_KILL_LO, 0)
+                await env.write_ok(register, 0)
             else:
                 await env.read(Reg.TIME_LO)
                 await env.read(Reg.TIME_HI)
@@ -198,4 +205,7 @@ async def random_mixed_traffic(dut):
     missing = set(range(Reason.FRAMING, Reason.GLOBAL_RATE + 1)) - set(codes) - {Reason.OOT_FULL, Reason.LEDGER_SATURATED}
     env.finish()
     assert len(env.forwarded) > ORDERS // 10, "too few orders passed for the traffic to mean much"
-    assert not missing, f"reasons never produced: {[Reason(c).name for c in sorted(missing)]}"
+    if ORDERS >= FULL_RUN:
+        assert not missing, f"reasons never produced: {[Reason(c).name for c in sorted(missing)]}"
+    else:
+        assert len(codes) >= 12, f"short run produced only {[Reason(c).name for c in codes]}"

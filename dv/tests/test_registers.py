@@ -66,33 +66,49 @@ async def commit_busy_refusals(dut):
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def table_commands_at_init_end(dut):
     env = Env(dut)
-    await env.reset()
-    marks = []
-    env.subscribers.append(lambda kind, item, cycle: marks.append((cycle, item[2])) if kind == "csr_write" else None)
-    status, _ = await env.read(Reg.STATUS)
-    assert (await env.write(Reg.INST_WRITE, 0)) == Resp.SLVERR
-    ident, _ = await env.read(Reg.ID)
-    expected = max(env.instruments, env.accounts * env.instruments, env.sets)
-    await ClockCycles(dut.i_clk, expected - 40)
-    pending = []
-    commands = [(Reg.REF_WRITE, 2), (Reg.INST_WRITE, 3), (Reg.ACCT_WRITE, 1), (Reg.LEDGER_READ, 0)]
-    while not env.model.init_done or len(pending) < 120:
-        address, value = commands[len(pending) % len(commands)]
-        pending.append(cocotb.start_soon(env.write(address, value)))
-        await RisingEdge(dut.i_clk)
-    for task in pending:
-        await task
-    init = env.model.init_done_cycle
-    refused = [cycle for cycle, resp in marks if resp == Resp.SLVERR and cycle < init]
-    accepted = [cycle for cycle, resp in marks if resp == Resp.OKAY and cycle >= init]
-    env.log.info("command responses around the end of initialisation (cycle - init, resp): %s",
-                 [(cycle - init, resp) for cycle, resp in marks if abs(cycle - init) <= 8])
-    env.log.info("init done in cycle %d after %d cycles; last refused command %d, first accepted %d",
-                 init, env.model.stats.init_cycles, refused[-1] - init if refused else 0,
-                 accepted[0] - init if accepted else -1)
+    offsets = {}
+    wrong = []
+    late_refusals = []
+    probes = []
+    # Two passes one cycle apart, because the port answers one write in two cycles.
+    for phase in (0, 1):
+        await env.reset()
+        env.write_log.clear()
+        status, _ = await env.read(Reg.STATUS)
+        assert (await env.write(Reg.INST_WRITE, 0)) == Resp.SLVERR
+        ident, _ = await env.read(Reg.ID)
+        probes.append((status, ident))
+        expected = max(env.instruments, env.accounts * env.instruments, env.sets)
+        await ClockCycles(dut.i_clk, expected - 40 + phase)
+        pending = []
+        commands = [(Reg.REF_WRITE, 2), (Reg.INST_WRITE, 3), (Reg.ACCT_WRITE, 1), (Reg.LEDGER_READ, 0)]
+        while not env.model.init_done or len(pending) < 120:
+            address, value = commands[len(pending) % len(commands)]
+            pending.append(cocotb.start_soon(env.write(address, value)))
+            await RisingEdge(dut.i_clk)
+        for task in pending:
+            await task
+        await ClockCycles(dut.i_clk, 20)
+
+        # A command is judged on the cycle before its BVALID, so one whose BVALID falls in the first cycle
+        # after initialisation is still refused.
+        init = env.model.init_done_cycle
+        for cycle, address, resp, handshakes in env.write_log:
+            if address not in (Reg.REF_WRITE, Reg.INST_WRITE, Reg.ACCT_WRITE, Reg.LEDGER_READ):
+                continue
+            offsets.setdefault(cycle - init, set()).add(resp)
+            if (resp == Resp.OKAY) != (cycle > init):
+                wrong.append((phase, cycle - init, resp))
+            if handshakes >= init and resp != Resp.OKAY:
+                late_refusals.append((phase, handshakes - init, cycle - init))
+        env.log.info("pass %d: init done in cycle %d after %d cycles; responses by BVALID cycle - init: %s", phase,
+                     init, env.model.stats.init_cycles,
+                     [(cycle - init, resp) for cycle, _, resp, _ in env.write_log if abs(cycle - init) <= 6])
     env.finish()
-    assert status & 1 == 0 and ident == 0x50524701
-    assert refused and accepted and init - refused[-1] <= 3 and accepted[0] - init <= 3, "boundary not probed"
+    assert all(status & 1 == 0 and ident == 0x50524701 for status, ident in probes)
+    assert not wrong, f"responses on the wrong side of the end of initialisation (pass, offset, resp): {wrong}"
+    assert not late_refusals, f"refused although both handshakes came after initialisation: {late_refusals}"
+    assert {-1, 0, 1, 2} <= set(offsets), f"boundary not probed on every side, offsets {sorted(offsets)}"
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
@@ -197,3 +213,105 @@ async def debug_reads_and_counters(dut):
     env.finish()
     assert env.model.counter(Reg.FORWARDED) > 0
 
+
+
+async def unaligned_access(env, address):
+    """One-byte write and read at an address that is not a multiple of four; returns both responses."""
+    env.csr_outstanding += 1
+    try:
+        written = await env.csr.write(address, b"\x5a")
+        read = await env.csr.read(address, 1)
+    finally:
+        env.csr_outstanding -= 1
+    return int(written.resp), int(read.resp)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def access_rules(dut):
+    env = Env(dut)
+    rng = random.Random(35)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+
+    # Writes to read-only registers answer OKAY and change nothing; write-only registers read as zero.
+    read_only = [Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.TIME_HI, Reg.WINDOW_HI, Reg.DEBUG_STATUS, Reg.FORWARDED,
+                 Reg.MALFORMED_REPORT, Reg.OOT_DATA, Reg.OOT_DATA + 0x3C]
+    ro_responses = [await env.write(address, rng.getrandbits(32)) for address in read_only]
+    for address in read_only:
+        await env.read(address)
+    write_only = [Reg.COMMIT, Reg.COUNTER_CLEAR, Reg.INST_WRITE, Reg.ACCT_WRITE, Reg.REF_WRITE, Reg.LEDGER_READ,
+                  Reg.LEDGER_WRITE, Reg.OOT_READ]
+    wo_reads = [await env.read(address) for address in write_only]
+
+    # Unaligned addresses inside and outside the map.
+    unaligned = [0x001, 0x00E, 0x022, 0x083, 0x0B5, 0x101, 0x203, 0x2AF]
+    unaligned_responses = [await unaligned_access(env, address) for address in unaligned]
+    await env.check_counters()
+
+    # COUNTER_CLEAR against an output beat: the event in the cycle before BVALID is lost, later ones count.
+    clear_offsets = set()
+    for delay in range(8, 16):
+        token = 0x900 + delay
+        start = env.cycle + 6
+        task = cocotb.start_soon(env.send_at(env.order_src, order_bytes(rng, 1, 3, token=token, quantity=5,
+                                                                        price=1000), start))
+        await env.drive_at(start + delay)
+        await env.write_ok(Reg.COUNTER_CLEAR, 0)
+        bvalid = env.write_log[-1][0]
+        await task
+        await env.quiesce()
+        output = [o for o in env.forwarded if o.fields.token == token][-1].out_cycle
+        clear_offsets.add(bvalid - output)
+        await env.check_counters()
+
+    # A table command right behind a COMMIT is refused once COMMIT_BUSY is set, from the cycle after BVALID.
+    behind = []
+    for gap in range(3):
+        await env.wait_commit_done(8 * env.instruments)
+        commit = cocotb.start_soon(env.write(Reg.COMMIT, 0))
+        await ClockCycles(dut.i_clk, gap)
+        status = cocotb.start_soon(env.read(Reg.STATUS))
+        write = cocotb.start_soon(env.write(Reg.INST_WRITE, 1))
+        await commit
+        await write
+        await status
+        commit_cycle = [c for c, a, r, _ in env.write_log if a == Reg.COMMIT][-1]
+        write_cycle, _, resp, _ = env.write_log[-1]
+        behind.append((write_cycle - commit_cycle, resp))
+
+    # LEDGER_WRITE is refused while a ledger debug read runs, and starting a read clears its done bit.
+    await env.wait_commit_done(8 * env.instruments)
+    await env.write_ok(Reg.CONTROL, 1)
+    restore = []
+    clears_before = env.model.stats.debug_clear_seen
+    for gap in range(4):
+        await env.write_ok(Reg.LEDGER_KEY, 1 << 16 | (gap % 2))
+        await ClockCycles(dut.i_clk, 20)
+        first, _ = await env.read(Reg.DEBUG_STATUS)
+        start = cocotb.start_soon(env.write(Reg.LEDGER_READ, 0))
+        await ClockCycles(dut.i_clk, gap)
+        status = cocotb.start_soon(env.read(Reg.DEBUG_STATUS))
+        write = cocotb.start_soon(env.write(Reg.LEDGER_WRITE, 0))
+        await start
+        after, _ = await status
+        resp = await write
+        read_cycle = [c for c, a, r, _ in env.write_log if a == Reg.LEDGER_READ][-1]
+        restore.append((env.write_log[-1][0] - read_cycle, resp, first & 1, after & 1))
+        await ClockCycles(dut.i_clk, 20)
+        await env.check_ledger(1, gap % 2)
+    await env.write_ok(Reg.CONTROL, 0)
+    clears = env.model.stats.debug_clear_seen - clears_before
+
+    env.log.info("read-only writes answered %s; write-only reads %s", ro_responses, wo_reads)
+    env.log.info("unaligned (write, read) responses %s", unaligned_responses)
+    env.log.info("COUNTER_CLEAR BVALID minus output cycle: %s", sorted(clear_offsets))
+    env.log.info("table command behind COMMIT (BVALID distance, resp): %s", behind)
+    env.log.info("LEDGER_WRITE behind LEDGER_READ (BVALID distance, resp, done bit before, done bit after): %s",
+                 restore)
+    env.finish()
+    assert all(resp == Resp.OKAY for resp in ro_responses)
+    assert all(value == (0, Resp.OKAY) for value in wo_reads), wo_reads
+    assert all(pair == (Resp.SLVERR, Resp.SLVERR) for pair in unaligned_responses), unaligned_responses
+    assert {0, 1} <= clear_offsets, f"COUNTER_CLEAR did not meet an output in both cycles: {sorted(clear_offsets)}"
+    assert clears > 0, "DEBUG_STATUS never read clear after a debug read started"

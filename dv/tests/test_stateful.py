@@ -219,9 +219,11 @@ async def ledger_saturation(dut):
     cleared = await place(env, rng, 0x4020, instrument=5, quantity=1)
     await env.check_ledger(ACCOUNT, 5)
     await env.check_counters()
+    sticky, _ = await env.read(Reg.STATUS)
     env.finish()
     assert saturated == Reason.LEDGER_SATURATED and underflow == Reason.LEDGER_SATURATED and cleared == 0
     assert status & (1 << 4), "STATUS.SATURATION_SEEN not set after a saturation"
+    assert sticky & (1 << 4), "STATUS.SATURATION_SEEN cleared by a restore"
 
 
 async def restore(env, account, instrument, position=0, open_buy=0, open_sell=0, saturated=False):

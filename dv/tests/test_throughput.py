@@ -44,6 +44,7 @@ async def back_to_back(dut):
     env.report_src.set_pause_generator(itertools.cycle([False, False, True, True]))
     first_cycle = env.cycle
     first_orders = env.model.stats.orders
+    first_reports = env.model.report_seq
     stalls_before = env.model.stats.order_stall_cycles
 
     while not env.order_src.idle():
@@ -56,18 +57,21 @@ async def back_to_back(dut):
     cycles = env.cycle - first_cycle
     orders = env.model.stats.orders - first_orders
     stalls = env.model.stats.order_stall_cycles - stalls_before
+    reports = env.model.report_seq - first_reports
+    env.results["throughput"] = dict(orders=orders, cycles=cycles, reports=reports, stalls=stalls)
     await env.quiesce()
     await env.check_counters()
 
     stats = env.model.stats
     env.log.info(
         "sustained: %d orders in %d cycles (%.3f orders per cycle, target %.3f), order tready low with tvalid "
-        "high in %d cycles, report stall cycles %d",
+        "high in %d cycles, %d reports accepted, report stall cycles %d",
         orders,
         cycles,
         orders / cycles,
         1 / ORDER_PERIOD,
         stalls,
+        reports,
         stats.report_stall_cycles,
     )
     env.finish()
