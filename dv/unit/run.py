@@ -46,6 +46,7 @@ BUILD_ARGS = [
     "unique",
     "-Wno-fatal",
 ]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def sources(unit, rtl):
@@ -58,7 +59,7 @@ def sources(unit, rtl):
     return files, missing
 
 
-def run_unit(unit, config_name, build_root, rtl, selected, seed):
+def run_unit(unit, config_name, build_root, rtl, selected, seed, coverage=False):
     config = CONFIGS[config_name]
     tests = [t for t in UNITS[unit]["tests"] if config["tests"] is None or t in config["tests"]]
     if selected:
@@ -70,7 +71,7 @@ def run_unit(unit, config_name, build_root, rtl, selected, seed):
         print(f"{unit}/{config_name}: cannot run, missing {', '.join(missing)}")
         return [(unit, config_name, test, "not run") for test in tests]
 
-    build_dir = build_root / f"{unit}_{config_name}"
+    build_dir = build_root / f"{unit}_{config_name}{'_coverage' if coverage else ''}"
     sys.path[:0] = [str(UNIT_DIR), str(UNIT_DIR / unit), str(UNIT_DIR / "oot")]
     runner = get_runner("verilator")
     runner.build(
@@ -78,7 +79,7 @@ def run_unit(unit, config_name, build_root, rtl, selected, seed):
         includes=[rtl],
         hdl_toplevel=UNITS[unit]["top"],
         parameters={name: config["params"][name] for name in UNITS[unit]["params"]},
-        build_args=BUILD_ARGS,
+        build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -86,13 +87,19 @@ def run_unit(unit, config_name, build_root, rtl, selected, seed):
     for test in tests:
         results = build_dir / f"results_{test}.xml"
         results.unlink(missing_ok=True)
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        if coverage:
+            # Every simulation writes its data on exit, so each test gets its own file
+            coverage_file = build_dir / f"coverage_{test}.dat"
+            coverage_file.unlink(missing_ok=True)
+            plusargs.append(f"+verilator+coverage+file+{coverage_file}")
         try:
             runner.test(
                 test_module=UNITS[unit]["module"],
                 hdl_toplevel=UNITS[unit]["top"],
                 testcase=test,
                 seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                plusargs=plusargs,
                 extra_env={f"PRG_{name}": str(value) for name, value in config["params"].items()},
                 build_dir=build_dir,
                 test_dir=build_dir,
@@ -109,12 +116,13 @@ def run_unit(unit, config_name, build_root, rtl, selected, seed):
 
 def main():
     parser = argparse.ArgumentParser(description="Unit testbenches of the open-order table and the ledger")
-    parser.add_argument("build", nargs="?", default="/work/build/vunit", help="build folder")
+    parser.add_argument("build", nargs="?", default=str(ROOT / "build" / "unit"), help="build folder")
     parser.add_argument("--unit", choices=sorted(UNITS), action="append", help="unit to test, default both")
     parser.add_argument("--config", choices=sorted(CONFIGS), action="append", help="parameter set, default both")
     parser.add_argument("--test", action="append", help="test name, default all")
     parser.add_argument("--seed", type=int, default=20240611, help="random seed")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder, for example a mutated copy")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args()
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -125,7 +133,8 @@ def main():
     for unit in args.unit or ["oot", "ledger"]:
         for config_name in args.config or ["small", "large"]:
             try:
-                outcome += run_unit(unit, config_name, build_root, Path(args.rtl).resolve(), args.test, args.seed)
+                outcome += run_unit(unit, config_name, build_root, Path(args.rtl).resolve(), args.test, args.seed,
+                                   args.coverage)
             except Exception as error:
                 print(f"{unit}/{config_name}: build or run failed: {error}")
                 outcome.append((unit, config_name, "build", "not run"))

@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had not
+written it and read only the requirements and the plan. Each worked concrete
+cases through it: events that meet on one piece of state, full queues, errors
+and resets in mid-operation, and the timing and memory budgets. A second review
+of the plan added five cases later. Every case below was checked against the
+plan, the plan was fixed where the case held, and the fix is in the interface
+specification and the design notes.
+
+The last column names the test or run that covers the case. Top-level tests are
+``module.test`` in dv/tests, unit tests are in dv/unit, and runs are make
+targets.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The pipeline enable made as the AND of both output treadys transfers a
+       forward beat while only the reject stream is stalled, then transfers
+       it again (a five-beat order). Gating tvalid instead breaks the stream
+       protocol.
+     - high
+     - The enable is low only when the output register holds a beat whose own
+       stream is not ready. The idle stream's tready has no effect.
+     - test_random.random_mixed_traffic (independent random backpressure, idle
+       stream held low for long stretches, beat counts and latency checked)
+   * - A window tick in a stalled cycle drops a bucket refill.
+     - high
+     - Lazy refill from window numbers read at stage 4, no tick events.
+     - test_stateful.rate_window_rollover
+   * - Open-order rows are rewritten whole but forwarding compared tokens, so
+       an install in one way is erased by a report for another token of the
+       same set that commits one slot later from a stale row.
+     - high
+     - Forwarding by set index and whole row, newest first.
+     - test_stateful.one_set_in_consecutive_slots, unit test_oot.back_to_back
+   * - One-beat orders in every cycle took every commit slot and starved
+       reports.
+     - high
+     - Orders that fail framing or a beat-0 check take no slot.
+     - test_stateful.one_beat_orders_with_report_stream
+   * - At ACCOUNTS 4, INSTRUMENTS 256, OPEN_ORDERS 8192 the open-order table
+       is deeper than the ledger, so a sweep sized to the ledger leaves random
+       rows.
+     - high
+     - Initialisation ends only when every table's sweep has ended.
+     - the corner_a parameter set of dv/run.py, from random initial state
+   * - A saturated position understates the true exposure and a breaching buy
+       passes.
+     - high
+     - Per-entry saturation flag, and every later order on the entry is
+       rejected with LEDGER_SATURATED.
+     - test_stateful.ledger_saturation, unit test_ledger.saturation
+   * - The report commit path in series (forwarded row, way select, fill
+       against leaves, 48-bit update) is about 3.3 ns against 2.78 ns.
+     - high
+     - Every candidate update is computed in parallel with the compare and
+       then selected.
+     - make synth (commit stage paths in the timing report)
+   * - The notional stage 1 formed as magnitude then 16x16 multiply leaves no
+       margin.
+     - high
+     - Signed partial products in stage 1, compare by stage 5.
+     - make synth (multiply stage paths)
+   * - The unknown-report window was three slots but the open-order read misses
+       four with registered writes, so a report four slots after its install
+       read the ledger with a wrong key.
+     - medium
+     - The window equals the read's miss window (four slots) and is fixed in
+       the specification.
+     - test_stateful.report_distance_after_install, unit test_oot.random_mixed
+   * - RAM outputs are not held while the read strobe is low, so a read
+       followed by a stall hands X to the next stage.
+     - medium
+     - A hold register behind each read port, loaded when the cycle after the
+       read is stalled.
+     - test_corners.stalls_after_each_stage, with RAM models that drive X when
+       not read
+   * - At ACCOUNTS 64 the account table is a macro and a parallel refill of
+       every bucket at each tick cannot read it.
+     - medium
+     - Lazy refill with the account record read per order at stage 1.
+     - the corner_b parameter set of dv/run.py
+   * - Table writes from the register port during the initialisation sweep
+       are lost.
+     - medium
+     - Table commands and COMMIT answer SLVERR until initialisation is done.
+     - test_registers.table_commands_at_init_end
+   * - Four long-lived tokens in one set block every later token of that set,
+       so sequential tokens do not always reach OPEN_ORDERS open orders.
+     - medium
+     - The capacity rule is stated as four live tokens per set.
+     - test_stateful.full_set_and_token_cases
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A large order at a negative price has a signed notional far below the
+       maximum and passes.
+     - high
+     - The check is on the absolute notional, as two compares against plus
+       and minus the maximum.
+     - test_review.negative_price_notional
+   * - After an output stall the report queue holds many reports, and an order
+       accepted later takes its slot before them, so it misses a fill that
+       arrived long before it.
+     - high
+     - At most three reports wait for a slot, so every report accepted before
+       an order's first beat commits before that order.
+     - test_review.reports_during_long_stall,
+       test_stateful.reports_during_stall_then_order
+   * - A COMMIT held off while the copy runs could stall the register port and
+       keep the kill bit out of reach, and one-beat orders in every cycle
+       could stop the copy for ever.
+     - high
+     - Commands answer SLVERR at once while busy, and an order whose first
+       beat carries tlast issues no limit read.
+     - test_review.commit_busy_never_stalls
+   * - A reset clears real positions and nothing can restore them.
+     - high
+     - LEDGER_WRITE restores an entry while CONTROL.KILL is set and no event is
+       in flight; software keeps kill set until positions are restored.
+     - test_review.restore_after_reset, unit test_ledger.restore
+   * - Capturing RAM data in the cycle after every read overwrites a stalled
+       event's data with the next event's.
+     - high
+     - A hold register for the stage where the data arrives; the next stage
+       loads only on advance.
+     - test_review.stall_between_read_and_use

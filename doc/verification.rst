@@ -1,0 +1,529 @@
+Albany-PTR verification plan
+============================
+
+The gate is verified in simulation against one transaction-level reference
+model. The model and the tests are written from the interface specification
+and never from the RTL, so expected values come from the model or from an
+independent recomputation in the testbench. Verilator runs the RTL with its
+assertions enabled and cocotb drives it, with cocotbext-axi for the three
+streams and the AXI4-Lite port. The two hardest units, the open-order table and
+the ledger, also have testbenches of their own with their own models.
+
+Checks and where they live
+--------------------------
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model (dv/model/gate.py) is stepped once per clock cycle with what the port
+monitor sampled after the edge. It keeps the commit sequence, the tables, the
+buckets and the registers, and it plans the output beat of each order for its
+ready cycle t + 12. It makes these checks in all tests:
+
+- A ready cycle transfers exactly the planned beat on the planned stream and
+  nothing else, so latency, output order, forwarded bytes and reject records
+  are checked beat by beat.
+- ``o_order_tready`` is high exactly in ready cycles, ``o_report_tready``
+  follows the three-report rule, and a stalled output holds tvalid, tdata and
+  tlast.
+- Ready and valid outputs are low while ``i_rst_n`` is low, and
+  initialisation takes max(INSTRUMENTS, ACCOUNTS x INSTRUMENTS, OPEN_ORDERS / 4)
+  cycles plus at most 64.
+- Register write responses and register read values and responses match the
+  model, with a set of allowed values where the specification leaves a choice (for
+  example a debug read that lags the commit sequence).
+- The open quantity of a ledger entry equals the leaves of its live tokens, and
+  its position equals the sum of the reported fills, unless the entry was
+  restored or saturated.
+- A passing order is checked again against exposure recomputed from live
+  leaves and reported fills instead of the ledger fields.
+- Leaves plus filled equals the order quantity for each live token.
+
+The model has self-tests of cases worked by hand from the specification
+(dv/model/test_gate.py). dv/run.py runs them before the simulations.
+
+Scoreboard and environment
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+dv/tb/env.py wires the drivers, samples the ports for the model and compares at
+the end of a test the frames collected by both output sinks with the orders the
+model forwarded and rejected. It also reads state back through the register
+port at quiet points. ``check_ledger`` and ``check_oot_set`` compare a ledger
+entry or an open-order set with the model, and ``check_counters`` compares all
+counters. A read-back open-order way must also have leaves plus filled equal to
+its quantity.
+
+Assertions
+~~~~~~~~~~
+
+Each RTL unit ends with concurrent assertions under ``ifndef SYNTHESIS``. They
+cover the stream and AXI4-Lite handshakes, the report queue and the FIFO, the
+four-slot spacing of orders in the commit sequence, RAM port use and the hold
+registers, tag uniqueness and installs in the open-order rows, debug reads and
+command pulses, the initialisation sweep, and the agreement of verdict and
+reason. All simulations are built with ``--assert``, so a failing assertion
+stops the simulation and fails its test. The RTL has no SVA cover properties.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+dv/unit holds testbenches for prg_oot and prg_ledger. Each drives the event
+pipeline of stages 4 to 7 directly, with random stalls that are denser in the
+cycle after a table read and at commit, and checks each commit output (verdict
+flags, report hit, leaves, key and counted events) against its own model in the
+cycle it appears. Debug reads are compared exactly after a drain and within the
+four-slot lag of the specification during traffic. The benches count the
+situations they produce and fail when a required one never occurred.
+
+Tests
+-----
+
+Top-level tests are in dv/tests, one cocotb module per topic. Each test fails
+on any model error or sink mismatch, and most also read ledger entries, sets and
+counters back at quiet points. The table gives the stimulus and what the test
+asserts on top of that.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 26 14
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+     - Sets
+   * - test_smoke.smoke
+     - configuration through the register port, passing orders, collar, maximum
+       quantity, long limit, version and framing rejects, reports, read-back of
+       ledger, open-order set and counters
+     - collar, maximum quantity, framing and long-limit rejects seen
+     - small, default, corner_a, corner_b, mid, and max on request
+   * - test_random.random_mixed_traffic
+     - 3000 orders with malformed, mis-framed and negative-price ones, reports
+       of each type with malformed and unknown ones, side-port and REF_WRITE
+       updates, kill pin, CONTROL.KILL and ACCOUNT_KILL pulses, a 40-cycle
+       window and a small global bucket, under phased random backpressure on
+       both outputs
+     - each reason from FRAMING to GLOBAL_RATE except OOT_FULL and
+       LEDGER_SATURATED (at least 12 reasons in the 400-order runs)
+     - small, default, and 400 orders on corner_a, corner_b, mid
+   * - test_throughput.back_to_back
+     - 1500 back-to-back four-beat orders, one report every four cycles, both
+       outputs ready
+     - no tready drop, 12 clock cycles of latency for all orders, one order per
+       four cycles
+     - small, default, and max on request
+   * - test_corners.framing_every_position
+     - orders of 1, 2, 3, 5, 6 and 9 beats and gaps before beats 1 to 3, each
+       followed by a good order
+     - FRAMING for each, and the order behind passes
+     - small
+   * - test_corners.kill_pin_every_position
+     - i_kill raised at offsets 0 to 8 from the first beat, and a pulse that
+       ends before commit
+     - the verdict per offset
+     - small
+   * - test_corners.kill_bits_every_position
+     - CONTROL.KILL and ACCOUNT_KILL written at offsets -4 to 9 from the first
+       beat
+     - both verdicts, and at least six CONTROL.KILL offsets from 0 to 7 reject
+     - small
+   * - test_corners.global_rate_at_stage4
+     - GLOBAL_RATE opened for one write at offsets -6 to 8
+     - stage 4 is four cycles after the first beat, and a write in that cycle
+       is seen
+     - small
+   * - test_corners.commit_in_burst
+     - COMMIT of a new maximum quantity in the middle of twelve back-to-back
+       orders
+     - commit at beat offsets 0 to 3 and both verdicts
+     - small
+   * - test_corners.reference_race
+     - side-port and REF_WRITE updates around stage 1, a side-port write past
+       the table, REF_WRITE against a waiting side-port transfer
+     - the side-port verdict per offset, both REF_WRITE verdicts, the write
+       past the table ignored
+     - small
+   * - test_corners.stalls_after_each_stage
+     - output stall patterns of 1 to 7 ready and 1 to 4 stalled cycles
+     - stalls after stages 1, 4, 5, 6 and 7
+     - small
+   * - test_stateful.fill_meets_order_every_offset
+     - a fill accepted at offsets -3 to 3 from the first beat of a sell on the
+       same key
+     - a fill accepted before the first beat is seen, and both verdicts occur
+     - small, corner_a, corner_b, mid
+   * - test_stateful.back_to_back_orders_one_key
+     - eight buys and four sells on one key in back-to-back slots
+     - the exact verdict sequence at the long and short limits
+     - small
+   * - test_stateful.one_set_in_consecutive_slots
+     - reports that wait through a stall and take consecutive slots on one set,
+       then an order and a report on one set at slot gaps 0 to 3
+     - read-back of the set and the ledger after each step
+     - small
+   * - test_stateful.report_distance_after_install
+     - an ack accepted 1 to 7 cycles after its order's first beat
+     - slot distances 1 to 4 drop it as unknown, 5 and 6 do not
+     - small
+   * - test_stateful.one_beat_orders_with_report_stream
+     - 1500 one-beat orders beside a report stream
+     - each report commits within 8 ready cycles of becoming eligible
+     - small
+   * - test_stateful.ledger_saturation
+     - position overflow by overfill, open quantity below zero after a restore,
+       clearing by LEDGER_WRITE
+     - LEDGER_SATURATED in both cases, cleared by the restore, sticky
+       STATUS.SATURATION_SEEN
+     - small
+   * - test_stateful.full_set_and_token_cases
+     - four live tokens in one set, a fifth, a token elsewhere, a duplicate,
+       each report type, an unknown token, a repeated fill
+     - OOT_FULL, DUPLICATE_TOKEN and reuse of a freed way
+     - small, corner_a, corner_b, mid
+   * - test_stateful.rate_window_rollover
+     - a depth-1 bucket with the window rolling over at stages 0 to 9 of the
+       second order, and rollovers inside a stall between stages 3 and 4
+     - both verdicts, and a rollover inside a stall
+     - small
+   * - test_stateful.reports_during_stall_then_order
+     - three cancels waiting during a stall, then an order
+     - three reports waited and the order saw them
+     - small
+   * - test_review.negative_price_notional
+     - notional at plus and minus the maximum and one unit beyond, large orders
+       at negative prices, the most negative product
+     - the intended verdict of each case
+     - small
+   * - test_review.reports_during_long_stall
+     - eight reports through a long stall, the last a fill or a cancel, then an
+       order
+     - at least two reports waited at its first beat, report tready held back,
+       the verdicts
+     - small
+   * - test_review.commit_busy_never_stalls
+     - table commands and CONTROL writes during the limit copy, with one-beat
+       orders in every cycle
+     - refusals, no slower write, a copy shorter than 4 x INSTRUMENTS cycles
+     - small
+   * - test_review.restore_after_reset
+     - reset after a fill, LEDGER_WRITE with kill clear and swept across events
+       in flight, orders against the restored position
+     - both responses in the sweep, and the verdicts
+     - small
+   * - test_review.stall_between_read_and_use
+     - a stall before each of stages 4 to 8, with a report in the next slot on
+       the same or another set
+     - the placement of stall and report, and both verdicts
+     - small
+   * - test_registers.commit_busy_refusals
+     - INST_WRITE, ACCT_WRITE and COMMIT while busy, REF_WRITE, with four-beat
+       and one-beat orders
+     - SLVERR at the quiet latency, REF_WRITE accepted, copy duration
+     - small, default
+   * - test_registers.table_commands_at_init_end
+     - table commands with BVALID in each cycle around the end of
+       initialisation, in two passes one cycle apart
+     - BVALID offsets -1 to 2 probed, each response on the right side
+     - small, default
+   * - test_registers.register_map
+     - read-write registers, unmapped addresses, TIME and WINDOW latches, range
+       refusals, debug reads while one runs
+     - more than 120 reads checked by the model
+     - small, default
+   * - test_registers.debug_reads_and_counters
+     - bursts with overfills and fill mismatches, debug reads and counters
+       after each burst, COUNTER_CLEAR
+     - orders were forwarded
+     - small, default
+   * - test_registers.access_rules
+     - writes to read-only and reads of write-only registers, unaligned
+       accesses, COUNTER_CLEAR against an output beat, a table command right
+       behind COMMIT, LEDGER_WRITE behind LEDGER_READ
+     - the responses, COUNTER_CLEAR met an output in both cycles, DEBUG_STATUS
+       read clear
+     - small, default
+   * - test_reset.reset_in_mid_traffic
+     - three resets in traffic, with side-port and register requests waiting in
+       the first cycle after reset
+     - the ID read after reset, CONTROL cleared
+     - small
+   * - test_reset.reset_during_initialisation
+     - resets part way through the initialisation sweep
+     - an order passes afterwards
+     - small
+   * - test_reset.reset_with_outputs_stalled
+     - a one-cycle reset with both outputs stalled
+     - model checks only
+     - small
+   * - test_reset.reset_each_port_then_first_cycle
+     - a reset while each port is in the middle of a transfer, then a transfer
+       on each port in the first cycle after reset and after initialisation
+     - handshake cycles after reset and at the end of initialisation
+     - small, corner_a
+   * - unit test_oot: random_mixed, back_to_back, full_and_duplicate,
+       reset_mid_traffic, dont_care_inputs
+     - hot sets, each pair of event kinds on one set at slot distances 1 to 6
+       with the set one, three or four full, resets during a debug read and
+       during initialisation, random bits in unused fields
+     - installs, duplicates, full sets, reports in the install window,
+       overfills, mismatches, hits of each report type, pairs at distances 1 to
+       4, stalls with read data due
+     - small, and random_mixed at 64, 4096, 8192
+   * - unit test_ledger: random_mixed, back_to_back, saturation, restore,
+       reset_mid_traffic, dont_care_inputs, restore_beside_event
+     - hot keys with limits at the edge of exposure, each pair of event kinds
+       at distances 1 to 6, entries next to the 48-bit bounds, restores next to
+       commits and beside an event in flight
+     - passes, long and short failures, hits, overfills, saturation events and
+       saturated orders, restores, pairs at distances 1 to 4, stalls with read
+       data due
+     - small, and random_mixed at 64, 4096, 8192
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - ACCOUNTS
+     - INSTRUMENTS
+     - OPEN_ORDERS
+   * - small
+     - 4
+     - 256
+     - 512
+   * - mid
+     - 8
+     - 512
+     - 2048
+   * - default
+     - 16
+     - 1024
+     - 4096
+   * - corner_a
+     - 4
+     - 256
+     - 8192
+   * - corner_b
+     - 64
+     - 4096
+     - 512
+   * - max
+     - 64
+     - 4096
+     - 8192
+
+The max set runs only when asked for with ``--sets max``, so it is not part
+of ``make test`` or of the coverage figures below. The large unit
+configuration has the maximum sizes. Each simulation starts from random
+initial state (``--x-initial unique`` with ``+verilator+rand+reset+2``) on a
+fixed seed, and the RAM models drive X on read data in every cycle that does
+not follow a read.
+
+Cover points
+------------
+
+A cover point is a feature or corner case from the requirements or the design
+review that a test must reach. The test that reaches it also observes it and
+fails when the point was missed, so a passing run has hit each point below.
+Where the observation is of another kind, the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Cover point
+     - Reached by
+     - Observed by
+   * - an order leaves exactly 12 ready cycles after its first beat, pass and
+       reject alike, under random traffic and backpressure
+     - all tests, mainly test_random.random_mixed_traffic
+     - The model checks each output against its planned ready cycle. dv/run.py
+       tabulates the latency per verdict.
+   * - one four-beat order per four cycles with a report every four cycles
+     - test_throughput.back_to_back
+     - asserted tready, latency and order rate
+   * - each reject reason
+     - test_random.random_mixed_traffic,
+       test_stateful.full_set_and_token_cases, test_stateful.ledger_saturation
+     - asserted set of reasons seen
+   * - a fill committing next to an order on the same key
+     - test_stateful.fill_meets_order_every_offset, unit test_ledger
+       back_to_back and random_mixed
+     - asserted verdicts, and the unit bench requires each pair of kinds at
+       slot distances 1 to 4
+   * - two events on one open-order set in back-to-back slots
+     - test_stateful.one_set_in_consecutive_slots, unit test_oot back_to_back
+       and random_mixed
+     - The unit bench requires each pair at distances 1 to 4 and hits of each
+       report type.
+   * - a report inside the four-slot install window
+     - test_stateful.report_distance_after_install, unit test_oot
+     - asserted verdict per distance, and the unit bench requires the case
+   * - a limit commit in the middle of a burst
+     - test_corners.commit_in_burst
+     - asserted beat offsets 0 to 3 and both verdicts
+   * - kill raised between the first and last beats of an order
+     - test_corners.kill_pin_every_position,
+       test_corners.kill_bits_every_position
+     - asserted verdict per offset
+   * - truncated, over-long and gapped orders
+     - test_corners.framing_every_position, test_random.random_mixed_traffic
+     - asserted FRAMING and a passing order behind each
+   * - a rate window rolling over as a bucket empties, also inside a stall
+     - test_stateful.rate_window_rollover
+     - asserted verdicts and a rollover inside a stall
+   * - reports beside a stream of one-beat orders
+     - test_stateful.one_beat_orders_with_report_stream
+     - asserted commit within 8 ready cycles
+   * - reports waiting through a stall before an order
+     - test_stateful.reports_during_stall_then_order,
+       test_review.reports_during_long_stall
+     - asserted number of waiting reports and verdicts
+   * - a stall after each pipeline stage with RAM data due
+     - test_corners.stalls_after_each_stage,
+       test_review.stall_between_read_and_use, both unit benches
+     - asserted stalled stages, and the unit benches require a stall with read
+       data due
+   * - ledger saturation and LEDGER_SATURATED
+     - test_stateful.ledger_saturation, unit test_ledger.saturation
+     - asserted verdicts, and the unit bench requires a saturation event and a
+       saturated order
+   * - a full open-order set and a duplicate token
+     - test_stateful.full_set_and_token_cases, unit test_oot
+     - asserted verdicts, and the unit bench requires both cases
+   * - notional at the limits and at negative prices
+     - test_review.negative_price_notional
+     - asserted verdict of each case
+   * - a reference update against stage 1, and REF_WRITE against the side port
+     - test_corners.reference_race
+     - asserted verdict per offset
+   * - commands during the limit copy with one-beat orders
+     - test_review.commit_busy_never_stalls,
+       test_registers.commit_busy_refusals
+     - asserted refusals, write latency and copy duration
+   * - table commands around the end of initialisation
+     - test_registers.table_commands_at_init_end
+     - asserted BVALID offsets -1 to 2
+   * - LEDGER_WRITE beside an event in flight and after reset
+     - test_review.restore_after_reset, unit test_ledger.restore_beside_event
+     - asserted both responses, and the unit bench requires the case
+   * - reset in mid-traffic and during initialisation
+     - test_reset, reset_mid_traffic of both unit benches
+     - The model checks the outputs in reset and the length of initialisation.
+       These tests reset by construction.
+   * - a transfer on each port in the first cycle after reset and after
+       initialisation
+     - test_reset.reset_each_port_then_first_cycle
+     - asserted handshake cycles
+   * - the parameter ranges
+     - the five default parameter sets of dv/run.py and the large unit
+       configuration
+     - Both runners report each set, and a set that does not build or run
+       fails.
+
+Running
+-------
+
+``make test`` runs the unit benches (dv/unit/run.py) and the top-level tests
+(dv/run.py), and a failure in either fails the target. dv/run.py takes
+``--only`` with module or module.test names and ``--sets`` with parameter set
+names, lists its jobs with ``--list`` and prints a table of results and of the
+measured targets at the end. A failing test that is listed in
+dv/known_issues.txt is shown as a known failure and does not fail the run.
+dv/unit/run.py takes ``--unit``, ``--config`` and ``--test``.
+
+``make coverage`` runs dv/coverage/check.py, described below.
+
+Coverage
+--------
+
+Both runners take ``--coverage``, which builds with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per
+simulation. dv/coverage/check.py runs both runners in its build folder, merges
+the data files with ``verilator_coverage`` and computes two figures per RTL
+file:
+
+- Line coverage counts the source lines that a Verilator coverage point spans.
+  A line is covered when one of its points was hit in any instance or run.
+- Branch coverage counts the arms of each if, else if, else, case item and
+  ``?:``, including the implicit else of an if.
+
+Code that synthesis does not compile is excluded by rule: the assertion
+sections under ``ifndef SYNTHESIS`` and the simulation side of ``ifdef
+SYNTHESIS`` in the RAM wrappers. Other exclusions are listed in
+dv/coverage/exclusions.txt as file, source line and reason, and an entry
+without a reason or whose line no longer exists fails the check. The list is
+empty at present. The target fails when either total is below 90%, when a runner
+fails, or when any step leaves no data. Annotated sources are written to the
+build folder.
+
+The figures below were measured by dv/coverage/check.py, which ``make
+coverage`` runs, over the default parameter sets of both runners. In that run
+all 54 top-level tests, the model self-tests and the 14 unit tests passed. It
+took about 9 minutes with fresh builds and 4 minutes when the builds were
+reused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - prg_check.sv
+     - 148 of 148
+     - 36 of 36
+   * - prg_csr.sv
+     - 343 of 343
+     - 126 of 128
+   * - prg_egress.sv
+     - 41 of 41
+     - 13 of 13
+   * - prg_fifo.sv
+     - 18 of 18
+     - 10 of 10
+   * - prg_ingress.sv
+     - 85 of 85
+     - 38 of 38
+   * - prg_ledger.sv
+     - 171 of 171
+     - 68 of 68
+   * - prg_oot.sv
+     - 144 of 144
+     - 54 of 54
+   * - prg_ram_1r1w.sv
+     - 7 of 7
+     - 4 of 4
+   * - prg_ram_1rw.sv
+     - 6 of 6
+     - 4 of 4
+   * - prg_rate.sv
+     - 59 of 59
+     - 19 of 19
+   * - prg_ref.sv
+     - 131 of 131
+     - 65 of 65
+   * - total
+     - 1153 of 1153 (100.0%)
+     - 437 of 439 (99.5%)
+
+prg_top.sv and prg_pkg.sv contain no coverage points. The two missed arms in
+prg_csr.sv are taken only in cycles with BREADY or RREADY low, and the
+AXI4-Lite master of the testbench keeps both high.
+
+Note that line coverage says little here. The smoke test alone reaches 91% of
+the lines and 77% of the branch arms, because most blocks of a pipeline run in
+each cycle. The cover points above carry the weight, and branch coverage is
+the figure to watch. Coverage is also counted from time zero, so a
+combinational arm taken on random initial state during reset counts as hit.
+
+What is not checked
+-------------------
+
+- The top-level tests compare ledger and open-order state with the model only
+  at quiet points, through debug reads. Comparison after each event is done
+  by the unit benches, and at the top level a wrong state shows only through
+  a later verdict.
+- BREADY and RREADY are never held low (see Coverage).
+- Timing at 360 MHz is not checked by simulation.

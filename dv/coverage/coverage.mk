@@ -1,0 +1,5 @@
+# COVERAGE
+.PHONY: coverage
+
+coverage:
+	python3 dv/coverage/check.py --build $(BUILD)/coverage
