@@ -25,19 +25,21 @@ TOP_TEST = "test_random.random_mixed_traffic"
 # Names whose last word marks a flag, a handshake or a select rather than data
 CONTROL_WORDS = set("valid ready first last pass empty full busy done pending hit kill bank enable write read advance "
                     "accept push pop install issue bypass take lookup sweep slot refused mapped wanted load rollover "
-                    "fail kind match collision shifted exceeded moves changes select marks seen halt collar blocked saturated "
-                    "clipped".split())
+                    "fail kind match collision shifted exceeded moves changes select marks seen halt collar blocked "
+                    "saturated clipped".split())
 ENUM_MEMBERS = {"kind", "report_type", "reason"}
 SIBLINGS = [("buy", "sell"), ("long", "short"), ("fwd", "rej"), ("low", "high"), ("first", "last"),
             ("read", "write"), ("ACCOUNT", "GLOBAL"), ("account", "global"), ("hl", "lh")]
 
 IDENT = r"[A-Za-z_]\w*"
 OPERAND = rf"!?{IDENT}(?:\[[^\]]*\])*(?:\.{IDENT})*"
-DECLARATION = re.compile(rf"^(?:localparam|parameter|typedef|function|import|module|genvar|input|output|return\s+{IDENT};)"
+DECLARATION = re.compile(rf"^(?:localparam|parameter|typedef|function|import|module|genvar|input|output"
+                         rf"|return\s+{IDENT};)"
                          rf"|^{IDENT}(?:::{IDENT})?(?:\s+signed)?\s*(?:\[[^\]]*\]\s*)*{IDENT}\s*(?:\[[^\]]*\]\s*)*;")
 # Loop headers are left out because their bounds are array sizes, and an extra pass only
 # touches elements past the end, which the language ignores.
-STRUCTURE = re.compile(r"^(?:end(?: else)?(?: begin)?(?:\s*:\s*\w+)?|begin\b.*|endcase|endfunction|endmodule|always_ff\b.*|always_comb\b.*|case\s*\(.*"
+STRUCTURE = re.compile(r"^(?:end(?: else)?(?: begin)?(?:\s*:\s*\w+)?|begin\b.*|endcase|endfunction|endmodule"
+                       r"|always_ff\b.*|always_comb\b.*|case\s*\(.*"
                        rf"|if \(!i_rst_n\) begin|for\b.*|{IDENT}\s*#\(|\)\s*{IDENT}\s*\(|\..*|[(){{}};,\s]*"
                        rf"|{IDENT}(?:,\s*{IDENT})*,?(?::\s*begin)?|{OPERAND},?)$")
 ASSIGN = re.compile(rf"^((?:assign\s+)?{IDENT}(?:\[[^\]]*\]|\.{IDENT})*\s*)(<=|=)(\s*)(.*)$")
@@ -186,7 +188,7 @@ def shuffled(items, seed, work):
     return order
 
 
-def builds(texts, path, new_text, work):
+def builds(path, new_text, work):
     """Lint the whole design with one mutated file, as the test builds would see it."""
     tree = work / "tree"
     shutil.rmtree(tree, ignore_errors=True)
@@ -259,7 +261,7 @@ def main():
                 name = shuffled(sorted(faults), f"albany-ptr/{args.round}/{path}:{number}", work)[0]
                 source = texts[unit].splitlines(keepends=True)
                 source[number - 1] = source[number - 1].replace(lines[number], faults[name], 1)
-                if not builds(texts, path, "".join(source), work):
+                if not builds(path, "".join(source), work):
                     print(f"{path}:{number} {name} does not build, skipped")
                     continue
                 drawn.append((path, number, kind, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
