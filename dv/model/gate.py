@@ -342,6 +342,7 @@ class GateModel:
             self.regs[Reg.ACCT_DATA0 + 4 * i] = 0
         self.ledger_data = [0] * LEDGER_DATA_WORDS
         self.ledger_data_known = True
+        self.ledger_data_fresh = set()  # words written after the last ledger debug read finished
         self.oot_data = None
         self.inst_banks = [[InstLimits()] * self.instruments for _ in range(2)]
         self.acct_banks = [[AcctLimits()] * self.accounts for _ in range(2)]
@@ -1049,7 +1050,7 @@ class GateModel:
         allowed, action = self._write_decision(address, data)
         for pending in self.pending_reads:
             if pending.address == address:
-                pending.alternatives.append(data)
+                pending.alternatives.append(data & self._data_field_mask(address))
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
             self.error(f"CSR write {address:#05x} <= {data:#010x}: response {resp}, expected {names}")
@@ -1070,9 +1071,13 @@ class GateModel:
         if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
 
             def store():
-                self.ledger_data[(address - Reg.LEDGER_DATA0) // 4] = data
+                word = (address - Reg.LEDGER_DATA0) // 4
+                self.ledger_data[word] = data
                 if self.debug_running(DEBUG_LEDGER_DONE, self.cycle) is not False:
                     self.ledger_data_known = False
+                    self.ledger_data_fresh.discard(word)
+                else:
+                    self.ledger_data_fresh.add(word)
 
             return OKAY_ONLY, store
         if address == Reg.COMMIT:
@@ -1192,6 +1197,7 @@ class GateModel:
         account, instrument = self.ledger_key()
         self.ledger_data = self.encode_ledger(self.ledger_entry(account, instrument))
         self.ledger_data_known = True
+        self.ledger_data_fresh.clear()
         self.ledger_read_cycle = self.cycle
 
     def _do_oot_read(self):
@@ -1245,6 +1251,14 @@ class GateModel:
         )
         return address in commands
 
+    def _data_field_mask(self, address):
+        """Bits that a data register keeps; the rest read as zero."""
+        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
+            return MASK16
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
+            return [MASK32, 1 << 31 | MASK16, MASK32, MASK16, MASK32, MASK16][(address - Reg.LEDGER_DATA0) // 4]
+        return MASK32
+
     def _rw_mask(self, address):
         if address == Reg.CONTROL:
             return 0x1
@@ -1252,8 +1266,6 @@ class GateModel:
             return (1 << min(self.accounts, 32)) - 1
         if address == Reg.ACCOUNT_KILL_HI:
             return (1 << max(self.accounts - 32, 0)) - 1
-        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
-            return MASK16
         if address == Reg.REF_FLAGS:
             return 0x3
         if address == Reg.LEDGER_KEY:
@@ -1307,6 +1319,9 @@ class GateModel:
     def _read_rule(self, address):
         """Return a function of the issue cycle giving (values, mask, responses), or None if volatile."""
         ok = OKAY_ONLY
+        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
+            value = self.regs[address] & self._data_field_mask(address)
+            return lambda issue: ([value], MASK32, ok)
         if address in self.regs:
             value = self.regs[address]
             return lambda issue: ([value], self._rw_mask(address), ok)
@@ -1437,15 +1452,17 @@ class GateModel:
         return not any(window_start <= c <= window_end for c in self.commit_cycles)
 
     def _ledger_data_rule(self, word):
-        masks = [MASK32, 1 << 31 | MASK16, MASK32, MASK16, MASK32, MASK16]
         read_cycle = self.ledger_read_cycle
         issue = self.cycle
+        # Data registers read zero outside their fields, so every bit is compared.
+        value = self.ledger_data[word] & self._data_field_mask(Reg.LEDGER_DATA0 + 4 * word)
+        if word in self.ledger_data_fresh:
+            return lambda issue: ([value], MASK32, OKAY_ONLY)
         if read_cycle is not None and not self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
             return lambda issue: None
         if not self.ledger_data_known:
             return lambda issue: None
-        value = self.ledger_data[word]
-        return lambda issue: ([value], masks[word], OKAY_ONLY)
+        return lambda issue: ([value], MASK32, OKAY_ONLY)
 
     def _oot_data_rule(self, word):
         if self.oot_data is None or not self._debug_exact(DEBUG_OOT_DONE, self.oot_read_cycle, self.cycle):

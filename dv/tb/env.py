@@ -96,6 +96,8 @@ class Monitor:
         self.w = deque()
         self.prev_b = None
         self.prev_r = None
+        self.b_stalls = 0  # cycles with BVALID high and BREADY low
+        self.r_stalls = 0
 
     async def run(self):
         d = self.dut
@@ -170,6 +172,8 @@ class Monitor:
             else:
                 self.model.error("BVALID without a completed write address and data")
         self.prev_b = (bvalid, bready, bresp) if bvalid else None
+        self.b_stalls += bvalid and not bready
+        self.r_stalls += rvalid and not rready
         if rvalid:
             rdata, rresp = int(d.o_csr_rdata.value), int(d.o_csr_rresp.value)
             if self.prev_r is not None and not self.prev_r[1] and (rdata, rresp) != self.prev_r[2:]:
@@ -359,6 +363,39 @@ class Env:
         resp = await self.write(address, value)
         if resp != Resp.OKAY:
             raise AssertionError(f"write {int(address):#05x} <= {value:#x} answered {resp}")
+
+    async def write_burst(self, pairs):
+        """Queue writes back to back and return their responses in order."""
+        tasks = [cocotb.start_soon(self.write(address, value)) for address, value in pairs]
+        return [await task for task in tasks]
+
+    async def read_burst(self, addresses):
+        tasks = [cocotb.start_soon(self.read(address)) for address in addresses]
+        return [await task for task in tasks]
+
+    async def byte_write(self, address, value):
+        """One-byte write, so the address need not be a multiple of four; returns the response."""
+        self.csr_outstanding += 1
+        try:
+            result = await self.csr.write(int(address), bytes([value & 0xFF]))
+        finally:
+            self.csr_outstanding -= 1
+        return int(result.resp)
+
+    async def byte_read(self, address):
+        self.csr_outstanding += 1
+        try:
+            result = await self.csr.read(int(address), 1)
+        finally:
+            self.csr_outstanding -= 1
+        return int.from_bytes(result.data, "little"), int(result.resp)
+
+    def csr_backpressure(self, b=None, r=None):
+        """Pause BREADY and RREADY from the given generators."""
+        if b is not None:
+            self.csr.write_if.b_channel.set_pause_generator(b)
+        if r is not None:
+            self.csr.read_if.r_channel.set_pause_generator(r)
 
     async def wait_commit_done(self, max_cycles):
         start = self.cycle

@@ -1,18 +1,34 @@
-"""Random mixed traffic: valid and malformed orders, reports, side-port writes and kills under backpressure."""
+"""Random mixed traffic: valid and malformed orders, reports, side-port writes, kills, limit commits and register
+accesses, under backpressure on both output streams and on the register responses."""
 
 import os
 import random
+from collections import Counter
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Lock
 
-from model.records import MASK16, SIDE_BUY, SIDE_SELL, Reason, Reg, ReportType
+from model.records import (
+    ACCT_DATA_WORDS,
+    INST_DATA_WORDS,
+    LEDGER_DATA_WORDS,
+    MASK16,
+    OOT_WAYS,
+    OOT_WORDS_PER_WAY,
+    SIDE_BUY,
+    SIDE_SELL,
+    Reason,
+    Reg,
+    ReportType,
+    Resp,
+)
 from tb.env import AcctLimits, Env, InstLimits, budget_ns, phased_pauses, random_pauses
 from tb.stimulus import Session, Tokens, order_bytes, report_bytes
 
 ORDERS = int(os.environ.get("PRG_RANDOM_ORDERS", 3000))
 FULL_RUN = 3000
 BUDGET_CYCLES = 200000
+IDLE_SHARE = 0.06  # share of orders sent to unloaded accounts or instruments
 
 OUTPUT_PHASES = [
     ((100, 400), 0.0),
@@ -20,6 +36,27 @@ OUTPUT_PHASES = [
     ((20, 100), 0.8),
     ((150, 400), 1.0),
 ]
+CSR_PHASES = [
+    ((40, 200), 0.0),
+    ((10, 80), 0.4),
+    ((2, 12), 1.0),
+]
+
+STAGING = (
+    [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
+    + [Reg.ACCT_DATA0 + 4 * i for i in range(ACCT_DATA_WORDS)]
+    + [Reg.REF_PRICE, Reg.REF_FLAGS, Reg.LEDGER_KEY, Reg.OOT_SET]
+    + [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
+)
+SETTINGS = (Reg.CONTROL, Reg.ACCOUNT_KILL_LO, Reg.ACCOUNT_KILL_HI, Reg.WINDOW_LENGTH, Reg.GLOBAL_RATE)
+UNMAPPED = (0x028, 0x02C, 0x05C, 0x07C, 0x0A8, 0x0AC, 0x0B8, 0x0FC, 0x140, 0x1FC, 0x258, 0x280, 0x298, 0x2B0,
+            0x300, 0xFFC)
+UNALIGNED = (0x001, 0x00D, 0x01E, 0x022, 0x043, 0x059, 0x06E, 0x071, 0x07A, 0x086, 0x0B5, 0x102, 0x203, 0x2AF)
+READ_ONLY = (Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.TIME_LO, Reg.TIME_HI, Reg.WINDOW_LO, Reg.WINDOW_HI,
+             Reg.DEBUG_STATUS, Reg.FORWARDED, Reg.FORWARDED + 4 * Reason.COLLAR, Reg.REPORTS0 + 4 * ReportType.FILL,
+             Reg.UNKNOWN_TOKEN, Reg.MALFORMED_REPORT, Reg.OOT_DATA, Reg.OOT_DATA + 0x24)
+WRITE_ONLY = (Reg.COMMIT, Reg.COUNTER_CLEAR, Reg.INST_WRITE, Reg.ACCT_WRITE, Reg.REF_WRITE, Reg.LEDGER_READ,
+              Reg.LEDGER_WRITE, Reg.OOT_READ)
 
 
 class Traffic:
@@ -31,44 +68,123 @@ class Traffic:
         # Spread the accounts over the table, so the top entries and the upper kill register are used too.
         count = env.accounts
         picked = [0, 1, 2, count // 2 - 1, count // 2, count - 3, count - 2, count - 1]
-        self.accounts = sorted({a for a in picked if 0 <= a < count}) if count > 8 else list(range(count))
+        loaded = sorted({a for a in picked if 0 <= a < count}) if count > 8 else list(range(count))
+        self.idle_account = count - 2 if count <= 8 else count // 2 + 1
+        size = env.instruments
+        self.idle_instruments = [1, size // 2 + 3, size - 2]
+        # The top entries start empty and are loaded by the first commit, so both the cleared tables and a bank
+        # copy that stops one entry short change what orders see.
+        self.late_account = count - 1
+        self.late_instrument = size - 1
+        self.accounts = [a for a in loaded if a not in (self.idle_account, self.late_account)]
         self.instruments = {}
         self.refs = {}
         self.account_limits = {}
+        self.unloaded_accounts = {self.idle_account, self.late_account}
+        self.unloaded_instruments = set(self.idle_instruments) | {self.late_instrument}
+        self.loading = (set(), set())  # accounts and instruments that the next COMMIT loads
+        self.staging = Lock()  # staging registers and the table commands that use them
         self.done = False
+
+        self.epoch = 0
+        self.epochs = {}
+        self.unloaded_orders = set()
+        self.epoch_orders = Counter()
+        self.epoch_passes = Counter()
+        self.passed_accounts = Counter()
+        self.passed_instruments = Counter()
+        self.idle_verdicts = Counter()
+        self.commit_kinds = []
+        self.register_rounds = Counter()
+        env.subscribers.append(self._on_event)
+
+    def _on_event(self, kind, item, cycle):
+        if kind == "csr_write":
+            address, _, resp = item
+            if address == Reg.COMMIT and resp == Resp.OKAY:
+                self.epoch += 1
+                self.unloaded_accounts -= self.loading[0]
+                self.unloaded_instruments -= self.loading[1]
+                self.loading = (set(), set())
+        elif kind == "first_beat":
+            self.epochs[item.seq] = self.epoch
+            f = item.fields
+            if f.account in self.unloaded_accounts or f.instrument in self.unloaded_instruments:
+                self.unloaded_orders.add(item.seq)
+        elif kind == "output":
+            epoch = self.epochs.pop(item.seq, None)
+            f = item.fields
+            self.epoch_orders[epoch] += 1
+            if item.seq in self.unloaded_orders:
+                self.unloaded_orders.discard(item.seq)
+                self.idle_verdicts[item.code] += 1
+            if item.code == 0:
+                self.epoch_passes[epoch] += 1
+                self.passed_accounts[f.account] += 1
+                self.passed_instruments[f.instrument] += 1
+
+    # LIMITS
+
+    def instrument_limits(self):
+        rng = self.rng
+        return InstLimits(
+            max_quantity=rng.choice([200, 400, 1000]),
+            collar=rng.choice([10, 40, 200]),
+            long_limit=rng.choice([300, 1000, 1 << 40]),
+            short_limit=rng.choice([300, 1000, 1 << 40]),
+        )
+
+    def account_record(self, account):
+        return AcctLimits(
+            max_notional=self.rng.choice([200_000, 800_000, 1 << 63]),
+            depth=2 if account == 0 else 8,
+            refill=1 if account == 0 else 4,
+        )
 
     def tables(self):
         rng = self.rng
         for k in range(12):
             instrument = k * (self.env.instruments // 12)
             base = rng.choice([1000, 2500, 4000, -3000, 50])
-            self.instruments[instrument] = InstLimits(
-                max_quantity=rng.choice([200, 400, 1000]),
-                collar=rng.choice([10, 40, 200]),
-                long_limit=rng.choice([300, 1000, 1 << 40]),
-                short_limit=rng.choice([300, 1000, 1 << 40]),
-            )
+            self.instruments[instrument] = self.instrument_limits()
             self.refs[instrument] = (base, k != 11, k == 10)
         self.base_refs = dict(self.refs)
         for account in self.accounts:
-            self.account_limits[account] = AcctLimits(
-                max_notional=rng.choice([200_000, 800_000, 1 << 63]),
-                depth=2 if account == 0 else 8,
-                refill=1 if account == 0 else 4,
-            )
+            self.account_limits[account] = self.account_record(account)
+        assert not self.unloaded_instruments & set(self.instruments)
+
+    # STIMULUS
 
     def order(self):
         rng = self.rng
         env = self.env
-        instrument = rng.choice(list(self.instruments))
-        limits = self.instruments[instrument]
-        price = self.refs[instrument][0] + rng.randint(-limits.collar * 13 // 10, limits.collar * 13 // 10)
+        unloaded = sorted(self.unloaded_instruments)
+        if unloaded and rng.random() < IDLE_SHARE:
+            late = self.late_instrument in self.unloaded_instruments and rng.random() < 0.5
+            instrument = self.late_instrument if late else rng.choice(unloaded)
+            if instrument in self.refs:
+                price = self.refs[instrument][0] + rng.choice([0, 0, rng.randint(-3, 3)])
+            else:
+                price = rng.randint(-2000, 5000)
+            quantity_max = 400
+        else:
+            instrument = rng.choice(list(self.instruments))
+            limits = self.instruments[instrument]
+            price = self.refs[instrument][0] + rng.randint(-limits.collar * 13 // 10, limits.collar * 13 // 10)
+            quantity_max = limits.max_quantity * 6 // 5
+        roll = rng.random()
+        if roll < IDLE_SHARE:
+            account = rng.choice(sorted(self.unloaded_accounts))
+        elif roll < 0.25:
+            account = 0
+        else:
+            account = rng.choice(self.accounts)
         fields = dict(
-            account=0 if rng.random() < 0.25 else rng.choice(self.accounts),
+            account=account,
             instrument=instrument,
             side=rng.choice([SIDE_BUY, SIDE_SELL]),
             token=self.tokens.fresh() if rng.random() > 0.03 else self.tokens.live(),
-            quantity=rng.choice([rng.randint(1, 60), rng.randint(1, limits.max_quantity * 6 // 5)]),
+            quantity=rng.choice([rng.randint(1, 60), rng.randint(1, quantity_max)]),
             price=price,
         )
         roll = rng.random()
@@ -137,7 +253,8 @@ class Traffic:
             if self.rng.random() < 0.5:
                 await self.env.refp_write(instrument, price, valid, halt)
             else:
-                await self.env.ref_write(instrument, price, valid, halt)
+                async with self.staging:
+                    await self.env.ref_write(instrument, price, valid, halt)
             self.refs[instrument] = (price, valid, halt)
 
     async def kills(self):
@@ -154,7 +271,7 @@ class Traffic:
                 await ClockCycles(env.dut.i_clk, self.rng.randint(1, 30))
                 env.dut.i_kill.value = 0
             elif roll < 0.9:
-                account = self.rng.choice(self.accounts)
+                account = self.rng.choice(self.accounts + [self.idle_account])
                 register = Reg.ACCOUNT_KILL_LO if account < 32 else Reg.ACCOUNT_KILL_HI
                 await env.write_ok(register, 1 << (account % 32))
                 await ClockCycles(env.dut.i_clk, self.rng.randint(1, 60))
@@ -164,6 +281,150 @@ class Traffic:
                 await env.read(Reg.TIME_HI)
                 await env.read(Reg.WINDOW_LO)
                 await env.read(Reg.STATUS)
+
+    # LIMIT COMMITS
+
+    async def commits(self):
+        """Swap the limit banks now and then, with or without new records in the shadow bank."""
+        env = self.env
+        rng = self.rng
+        # The first commit waits a while (in cycles, scaled with the run), so orders meet the empty top entries.
+        await ClockCycles(env.dut.i_clk, rng.randint(ORDERS // 2, ORDERS * 2 // 3))
+        while not self.done:
+            if self.commit_kinds:
+                await ClockCycles(env.dut.i_clk, rng.randint(150, 600))
+            if self.done:
+                break
+            # Both kinds come first, so the short runs have them too.
+            if len(self.commit_kinds) < 2:
+                kind = ("edit", "plain")[len(self.commit_kinds)]
+            else:
+                kind = rng.choice(["edit", "edit", "plain"])
+            instruments = {}
+            accounts = {}
+            if kind == "edit":
+                for instrument in rng.sample(sorted(self.instruments), rng.randint(1, 4)):
+                    instruments[instrument] = self.instrument_limits()
+                for account in rng.sample(self.accounts, rng.randint(0, 2)):
+                    accounts[account] = self.account_record(account)
+                if not self.commit_kinds:
+                    await self.price_late_instrument()
+                    instruments[self.late_instrument] = self.instrument_limits()
+                    accounts[self.late_account] = self.account_record(self.late_account)
+                async with self.staging:
+                    for instrument, limits in instruments.items():
+                        await env.load_instrument(instrument, limits)
+                    for account, limits in accounts.items():
+                        await env.load_account(account, limits)
+                    self.loading = (set(accounts), set(instruments))
+                    await env.write_ok(Reg.COMMIT, 0)
+            else:
+                await env.write_ok(Reg.COMMIT, 0)
+            self.instruments.update(instruments)
+            self.account_limits.update(accounts)
+            if self.late_account in accounts and self.late_account not in self.accounts:
+                self.accounts.append(self.late_account)
+            self.commit_kinds.append(kind)
+
+            # A table command right behind the COMMIT meets COMMIT_BUSY.
+            if rng.random() < 0.5:
+                async with self.staging:
+                    command = rng.choice([Reg.INST_WRITE, Reg.ACCT_WRITE, Reg.COMMIT])
+                    await env.write(command, 0)
+            await env.wait_commit_done(8 * env.instruments)
+
+    async def price_late_instrument(self):
+        """Give the top instrument a reference price while its limits are still zero, and let orders meet it."""
+        price = self.rng.choice([1000, -3000])
+        async with self.staging:
+            await self.env.ref_write(self.late_instrument, price)
+        self.refs[self.late_instrument] = (price, True, False)
+        self.base_refs[self.late_instrument] = (price, True, False)
+        await ClockCycles(self.env.dut.i_clk, self.rng.randint(ORDERS // 6, ORDERS // 4))
+
+    # REGISTER ACCESSES
+
+    async def registers(self):
+        rng = self.rng
+        rounds = [self.staging_readback, self.bad_commands, self.odd_addresses, self.debug_reads]
+        while not self.done:
+            await ClockCycles(self.env.dut.i_clk, rng.randint(20, 150))
+            step = rng.choice(rounds)
+            await step()
+            self.register_rounds[step.__name__] += 1
+
+    async def staging_readback(self):
+        env = self.env
+        rng = self.rng
+        values = {}
+        for address in STAGING:
+            if address == Reg.OOT_SET:
+                values[address] = rng.randrange(2 * env.sets)
+            elif address == Reg.LEDGER_KEY:
+                values[address] = rng.getrandbits(24)
+            else:
+                values[address] = rng.getrandbits(32)
+        async with self.staging:
+            await env.write_burst(list(values.items()))
+            await env.read_burst(rng.sample(STAGING, len(STAGING)) + list(SETTINGS))
+
+    async def bad_commands(self):
+        """Commands whose index or key is out of range, issued back to back."""
+        env = self.env
+        rng = self.rng
+        account = rng.choice(self.accounts)
+        instrument = rng.choice(list(self.instruments))
+        writes = [
+            (Reg.INST_WRITE, rng.choice([env.instruments, rng.randint(env.instruments, MASK16)])),
+            (Reg.ACCT_WRITE, rng.choice([env.accounts, rng.randint(env.accounts, 0xFF)])),
+            (Reg.REF_WRITE, rng.choice([env.instruments, MASK16])),
+            (Reg.LEDGER_KEY, env.accounts << 16 | instrument),
+            (Reg.LEDGER_READ, 0),
+            (Reg.LEDGER_KEY, account << 16 | env.instruments),
+            (Reg.LEDGER_READ, 0),
+            (Reg.LEDGER_WRITE, 0),
+            (Reg.OOT_SET, env.sets),
+            (Reg.OOT_READ, 0),
+        ]
+        head = writes[:3]
+        tail = writes[3:]
+        rng.shuffle(head)
+        async with self.staging:
+            await env.write_burst(head + tail)
+
+    async def odd_addresses(self):
+        """Unmapped, unaligned, read-only and write-only addresses, mixed with reads of live registers."""
+        env = self.env
+        rng = self.rng
+        unmapped = rng.sample(UNMAPPED, 4)
+        tasks = [cocotb.start_soon(env.write(address, rng.getrandbits(32))) for address in unmapped]
+        tasks += [cocotb.start_soon(env.write(address, rng.getrandbits(32))) for address in rng.sample(READ_ONLY, 3)]
+        tasks += [cocotb.start_soon(env.read(address)) for address in unmapped + list(rng.sample(WRITE_ONLY, 4))]
+        tasks += [cocotb.start_soon(env.read(address)) for address in rng.sample(READ_ONLY, 4)]
+        for task in tasks:
+            await task
+        address = rng.choice(UNALIGNED)
+        await env.byte_write(address, rng.getrandbits(8))
+        await env.byte_read(rng.choice(UNALIGNED))
+
+    async def debug_reads(self):
+        """Debug reads in range while orders and reports use the tables; a repeat may meet the running read."""
+        env = self.env
+        rng = self.rng
+        account = rng.choice(self.accounts + [self.idle_account])
+        instrument = rng.choice(list(self.instruments) + self.idle_instruments)
+        index = rng.randrange(env.sets)
+        writes = [(Reg.LEDGER_KEY, account << 16 | instrument), (Reg.LEDGER_READ, 0), (Reg.OOT_SET, index),
+                  (Reg.OOT_READ, 0)]
+        if rng.random() < 0.5:
+            writes.append(rng.choice([(Reg.LEDGER_READ, 0), (Reg.OOT_READ, 0)]))
+        async with self.staging:
+            await env.write_burst(writes)
+            await ClockCycles(env.dut.i_clk, rng.randint(0, 24))
+            words = [Reg.DEBUG_STATUS] + [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
+            way = rng.randrange(OOT_WAYS)
+            words += [Reg.OOT_DATA + 4 * (OOT_WORDS_PER_WAY * way + i) for i in range(OOT_WORDS_PER_WAY)]
+            await env.read_burst(words)
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
@@ -177,12 +438,15 @@ async def random_mixed_traffic(dut):
                         global_rate=(4, 2))
 
     env.backpressure(fwd=phased_pauses(rng, OUTPUT_PHASES), rej=phased_pauses(rng, OUTPUT_PHASES))
+    env.csr_backpressure(b=phased_pauses(rng, CSR_PHASES), r=phased_pauses(rng, CSR_PHASES))
     env.order_src.set_pause_generator(random_pauses(rng, 0.01))
     env.report_src.set_pause_generator(random_pauses(rng, 0.2))
     tasks = [
         cocotb.start_soon(traffic.reports()),
         cocotb.start_soon(traffic.side_port()),
         cocotb.start_soon(traffic.kills()),
+        cocotb.start_soon(traffic.commits()),
+        cocotb.start_soon(traffic.registers()),
     ]
     await traffic.orders(ORDERS)
     for task in tasks:
@@ -192,20 +456,44 @@ async def random_mixed_traffic(dut):
     env.outputs_ready()
     await env.quiesce()
 
-    for account in traffic.accounts:
+    for account in traffic.accounts + [traffic.idle_account]:
         for instrument in traffic.instruments:
             await env.check_ledger(account, instrument)
+    for instrument in traffic.idle_instruments:
+        await env.check_ledger(traffic.accounts[-1], instrument)
     for token in list(traffic.session.live)[:32]:
         await env.check_oot_set(token % env.sets)
     await env.check_counters()
 
     codes = sorted({order.code for order in env.rejected})
+    stats = env.model.stats
     env.log.info("reject reasons seen: %s", [Reason(c).name for c in codes])
     env.log.info("session: %d live, %d closed", len(traffic.session.live), traffic.session.closed)
+    env.log.info("commits %s; orders and passes per bank epoch %s / %s", traffic.commit_kinds,
+                 dict(sorted(traffic.epoch_orders.items())), dict(sorted(traffic.epoch_passes.items())))
+    env.log.info("orders to unloaded accounts or instruments by code: %s", dict(traffic.idle_verdicts))
+    env.log.info("register rounds %s, CSR reads checked %d, BREADY low %d cycles, RREADY low %d cycles",
+                 dict(traffic.register_rounds), stats.reads_checked, env.monitor.b_stalls, env.monitor.r_stalls)
     missing = set(range(Reason.FRAMING, Reason.GLOBAL_RATE + 1)) - set(codes) - {Reason.OOT_FULL, Reason.LEDGER_SATURATED}
     env.finish()
+
     assert len(env.forwarded) > ORDERS // 10, "too few orders passed for the traffic to mean much"
+    assert traffic.commit_kinds[:1] == ["edit"], f"commits {traffic.commit_kinds}"
+    assert traffic.unloaded_instruments == set(traffic.idle_instruments), "the top entries were never loaded"
+    assert env.monitor.b_stalls and env.monitor.r_stalls, "BREADY or RREADY never held low"
+    assert traffic.idle_verdicts.get(0, 0) == 0, "an order on an unloaded account or instrument passed"
+    assert sum(traffic.idle_verdicts.values()) > ORDERS // 100, f"unloaded targets: {dict(traffic.idle_verdicts)}"
+    assert len(traffic.register_rounds) == 4, f"register rounds {dict(traffic.register_rounds)}"
+    busy_epochs = [e for e, n in traffic.epoch_orders.items() if e is not None and n >= 40]
+    idle_epochs = [e for e in busy_epochs if not traffic.epoch_passes.get(e)]
+    assert not idle_epochs, f"no order passed in bank epochs {idle_epochs}"
     if ORDERS >= FULL_RUN:
         assert not missing, f"reasons never produced: {[Reason(c).name for c in sorted(missing)]}"
+        kinds = Counter(traffic.commit_kinds)
+        assert kinds["plain"] >= 2 and kinds["edit"] >= 2, f"commits {traffic.commit_kinds}"
+        quiet_accounts = [a for a in traffic.accounts if not traffic.passed_accounts[a]]
+        quiet_instruments = [i for i in traffic.instruments if traffic.base_refs[i][1] and not traffic.base_refs[i][2]
+                             and not traffic.passed_instruments[i]]
+        assert not quiet_accounts and not quiet_instruments, f"no pass on {quiet_accounts} / {quiet_instruments}"
     else:
         assert len(codes) >= 12, f"short run produced only {[Reason(c).name for c in codes]}"

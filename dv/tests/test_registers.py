@@ -15,7 +15,7 @@ from model.records import (
     ReportType,
     Resp,
 )
-from tb.env import Env, budget_ns
+from tb.env import Env, budget_ns, random_pauses
 from tb.stimulus import Session, Tokens, order_bytes, report_bytes
 
 BUDGET_CYCLES = 120000
@@ -116,27 +116,25 @@ async def register_map(dut):
     env = Env(dut)
     rng = random.Random(33)
     await env.start()
-    for address in (Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.TIME_LO, Reg.TIME_HI, Reg.WINDOW_LO, Reg.WINDOW_HI):
-        await env.read(address)
+    env.csr_backpressure(b=random_pauses(rng, 0.4), r=random_pauses(rng, 0.4))
+    await env.read_burst([Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.TIME_LO, Reg.TIME_HI, Reg.WINDOW_LO, Reg.WINDOW_HI])
     read_write = [Reg.CONTROL, Reg.ACCOUNT_KILL_LO, Reg.ACCOUNT_KILL_HI, Reg.WINDOW_LENGTH, Reg.GLOBAL_RATE,
                   Reg.REF_PRICE, Reg.REF_FLAGS, Reg.LEDGER_KEY, Reg.OOT_SET]
     read_write += [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
     read_write += [Reg.ACCT_DATA0 + 4 * i for i in range(ACCT_DATA_WORDS)]
     read_write += [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
     for _ in range(3):
-        for address in read_write:
-            await env.write_ok(address, rng.getrandbits(32))
-        for address in rng.sample(read_write, len(read_write)):
-            await env.read(address)
-    for address in read_write:
-        await env.write_ok(address, 0)
-    await env.write_ok(Reg.WINDOW_LENGTH, 100)
+        responses = await env.write_burst([(address, rng.getrandbits(32)) for address in read_write])
+        assert all(resp == Resp.OKAY for resp in responses), responses
+        await env.read_burst(rng.sample(read_write, len(read_write)))
+    await env.write_burst([(address, 0) for address in read_write] + [(Reg.WINDOW_LENGTH, 100)])
 
     unmapped = [0x028, 0x02C, 0x05C, 0x07C, 0x0A8, 0x0AC, 0x0B8, 0x0FC, 0x140, 0x1FC, 0x258, 0x280, 0x298,
                 0x2B0, 0x300, 0xFFC]
-    for address in unmapped:
-        await env.write(address, rng.getrandbits(32))
-        await env.read(address)
+    tasks = [cocotb.start_soon(env.write(address, rng.getrandbits(32))) for address in unmapped]
+    tasks += [cocotb.start_soon(env.read(address)) for address in unmapped]
+    for task in tasks:
+        await task
     for _ in range(4):
         await env.read(Reg.TIME_LO)
         await env.read(Reg.TIME_HI)
@@ -144,21 +142,30 @@ async def register_map(dut):
         await env.read(Reg.WINDOW_HI)
         await ClockCycles(dut.i_clk, rng.randint(1, 300))
 
-    # Command refusals on range and kill.
-    await env.write(Reg.INST_WRITE, env.instruments)
-    await env.write(Reg.ACCT_WRITE, env.accounts)
-    await env.write(Reg.REF_WRITE, env.instruments)
-    await env.write_ok(Reg.LEDGER_KEY, env.accounts << 16)
-    await env.write(Reg.LEDGER_READ, 0)
-    await env.write_ok(Reg.LEDGER_KEY, env.instruments)
-    await env.write(Reg.LEDGER_READ, 0)
-    await env.write_ok(Reg.OOT_SET, env.sets)
-    await env.write(Reg.OOT_READ, 0)
-    await env.write_ok(Reg.LEDGER_KEY, 1 << 16 | 2)
-    await env.write(Reg.LEDGER_WRITE, 0)
+    # Command refusals on range and kill, back to back.
+    await env.write_burst([
+        (Reg.INST_WRITE, env.instruments),
+        (Reg.ACCT_WRITE, env.accounts),
+        (Reg.REF_WRITE, env.instruments),
+        (Reg.LEDGER_KEY, env.accounts << 16),
+        (Reg.LEDGER_READ, 0),
+        (Reg.LEDGER_KEY, env.instruments),
+        (Reg.LEDGER_READ, 0),
+        (Reg.OOT_SET, env.sets),
+        (Reg.OOT_READ, 0),
+        (Reg.LEDGER_KEY, 1 << 16 | 2),
+        (Reg.LEDGER_WRITE, 0),
+    ])
     await env.write_ok(Reg.CONTROL, 1)
     for i in range(LEDGER_DATA_WORDS):
         await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, rng.getrandbits(16))
+    await env.write_burst([
+        (Reg.LEDGER_KEY, env.accounts << 16 | 2),
+        (Reg.LEDGER_WRITE, 0),
+        (Reg.LEDGER_KEY, 1 << 16 | env.instruments),
+        (Reg.LEDGER_WRITE, 0),
+        (Reg.LEDGER_KEY, 1 << 16 | 2),
+    ])
     await env.write_ok(Reg.LEDGER_WRITE, 0)
     await env.write_ok(Reg.CONTROL, 0)
     await env.check_ledger(1, 2)
@@ -168,13 +175,13 @@ async def register_map(dut):
     await env.write_ok(Reg.OOT_READ, 0)
     await env.write(Reg.OOT_READ, 0)
     await ClockCycles(dut.i_clk, 40)
-    for i in range(LEDGER_DATA_WORDS):
-        await env.read(Reg.LEDGER_DATA0 + 4 * i)
-    await env.read(Reg.DEBUG_STATUS)
+    await env.read_burst([Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)] + [Reg.DEBUG_STATUS])
     await env.check_counters()
+    env.log.info("BREADY low %d cycles, RREADY low %d cycles", env.monitor.b_stalls, env.monitor.r_stalls)
     env.finish()
     model = env.model
     assert model.stats.reads_checked > 120
+    assert env.monitor.b_stalls and env.monitor.r_stalls, "BREADY or RREADY never held low"
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")

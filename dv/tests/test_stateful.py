@@ -6,7 +6,16 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from model.records import MASK32, SIDE_BUY, SIDE_SELL, Reason, Reg, ReportType
+from model.records import (
+    MASK32,
+    MASK48,
+    SIDE_BUY,
+    SIDE_SELL,
+    STATUS_SATURATION_SEEN,
+    Reason,
+    Reg,
+    ReportType,
+)
 from tb.env import Env, InstLimits, budget_ns
 from tb.stimulus import Session, Tokens, order_bytes, report_bytes
 
@@ -240,6 +249,94 @@ async def restore(env, account, instrument, position=0, open_buy=0, open_sell=0,
     for i, word in enumerate(words):
         await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, word)
     await env.write_ok(Reg.LEDGER_WRITE, 0)
+
+
+async def widen(env, instruments):
+    """Long and short limits at the top of the 48-bit range, so only the ledger bounds bite."""
+    wide = InstLimits(1 << 20, 1 << 20, MASK48, MASK48)
+    for instrument in instruments:
+        await env.load_instrument(instrument, wide)
+    await env.write_ok(Reg.COMMIT, 0)
+    await env.wait_commit_done(8 * env.instruments)
+
+
+async def restore_under_kill(env, account, instrument, **fields):
+    await env.write_ok(Reg.CONTROL, 1)
+    await restore(env, account, instrument, **fields)
+    await env.write_ok(Reg.CONTROL, 0)
+
+
+async def saturation_seen(env):
+    """STATUS.SATURATION_SEEN as read, after the model has checked the read against its own flag."""
+    status, _ = await env.read(Reg.STATUS)
+    return bool(status & STATUS_SATURATION_SEEN), env.model.saturation_seen
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def ledger_clipping(dut):
+    env, rng = await prepared(dut, 30)
+    model = env.model
+    seen = {}
+    verdicts = {}
+
+    # Open buy quantity driven to exactly 2^48 - 1, then past it by a buy that the long limit still allows.
+    await widen(env, (5, 6))
+    low = -(1 << 40)
+    await restore_under_kill(env, ACCOUNT, 5, position=low, open_buy=MASK48 - 500)
+    await env.check_ledger(ACCOUNT, 5)
+    verdicts["buy to the top"] = await place(env, rng, 0x8001, instrument=5, quantity=500)
+    await env.check_ledger(ACCOUNT, 5)
+    exact_top = model.ledger_entry(ACCOUNT, 5)
+    seen["open buy at the top"] = await saturation_seen(env)
+    verdicts["sell beside the top"] = await place(env, rng, 0x8002, instrument=5, side=SIDE_SELL, quantity=5)
+    verdicts["buy past the top"] = await place(env, rng, 0x8003, instrument=5, quantity=1000)
+    await env.check_ledger(ACCOUNT, 5)
+    clipped = model.ledger_entry(ACCOUNT, 5)
+    seen["open buy clipped"] = await saturation_seen(env)
+    verdicts["buy after the clip"] = await place(env, rng, 0x8004, instrument=5, quantity=1)
+    verdicts["sell after the clip"] = await place(env, rng, 0x8005, instrument=5, side=SIDE_SELL, quantity=1)
+    verdicts["other entry"] = await place(env, rng, 0x8006, instrument=6, quantity=1)
+    await env.send_report(report_bytes(rng, ReportType.CANCEL, 0x8003))
+    await env.quiesce()
+    await env.check_ledger(ACCOUNT, 5)
+    verdicts["buy after the cancel"] = await place(env, rng, 0x8007, instrument=5, quantity=1)
+    await env.check_counters()
+
+    # After a reset, the position driven to exactly -2^47 by a fill, then below it by an overfill of a sell.
+    await env.start()
+    await env.configure_standard()
+    await widen(env, (7,))
+    seen["after reset"] = await saturation_seen(env)
+    await restore_under_kill(env, ACCOUNT, 7, position=-(1 << 47) + 100)
+    verdicts["sell to the bottom"] = await place(env, rng, 0x8101, instrument=7, side=SIDE_SELL, quantity=100)
+    await env.send_report(report_bytes(rng, ReportType.FILL, 0x8101, 100))
+    await env.quiesce()
+    await env.check_ledger(ACCOUNT, 7)
+    exact_bottom = model.ledger_entry(ACCOUNT, 7)
+    seen["position at the bottom"] = await saturation_seen(env)
+    verdicts["sell at the bottom"] = await place(env, rng, 0x8102, instrument=7, side=SIDE_SELL, quantity=50)
+    await env.send_report(report_bytes(rng, ReportType.PARTIAL_FILL, 0x8102, 400))
+    await env.quiesce()
+    await env.check_ledger(ACCOUNT, 7)
+    floored = model.ledger_entry(ACCOUNT, 7)
+    seen["position clipped"] = await saturation_seen(env)
+    verdicts["sell after the floor"] = await place(env, rng, 0x8103, instrument=7, side=SIDE_SELL, quantity=1)
+    verdicts["buy after the floor"] = await place(env, rng, 0x8104, instrument=7, quantity=1)
+    await env.check_counters()
+
+    env.log.info("verdicts: %s", {k: Reason(v).name if v else "pass" for k, v in verdicts.items()})
+    env.log.info("SATURATION_SEEN (read, model): %s", seen)
+    env.finish()
+    assert all(read == expected for read, expected in seen.values()), f"SATURATION_SEEN read against model: {seen}"
+    # The cases must reach both sides of each bound.
+    assert exact_top.open_buy == MASK48 and not exact_top.saturated, exact_top
+    assert clipped.open_buy == MASK48 and clipped.saturated, clipped
+    assert exact_bottom.position == -(1 << 47) and not exact_bottom.saturated, exact_bottom
+    assert floored.position == -(1 << 47) and floored.saturated, floored
+    assert verdicts["buy past the top"] == 0 and verdicts["sell at the bottom"] == 0, verdicts
+    after = ("buy after the clip", "sell after the clip", "buy after the cancel", "sell after the floor",
+             "buy after the floor")
+    assert all(verdicts[name] == Reason.LEDGER_SATURATED for name in after), verdicts
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
