@@ -7,13 +7,19 @@ INSTRUMENTS ?= 1024
 OPEN_ORDERS ?= 4096
 PARAMS := -GACCOUNTS=$(ACCOUNTS) -GINSTRUMENTS=$(INSTRUMENTS) -GOPEN_ORDERS=$(OPEN_ORDERS)
 
-.PHONY: all lint elab test test-top test-unit clean
+.PHONY: all lint lint-rtl elab test test-top test-unit clean
 
 all: lint elab test
 
+include syn/synth.mk
+include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
+
 # LINT
-lint:
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -Irtl -f rtl/prg.f --top-module prg_top $(PARAMS)
+lint: lint-rtl lint-macros
+
+lint-rtl:
+	verilator --lint-only -Wall -Irtl -f rtl/prg.f --top-module prg_top $(PARAMS)
 	slang --quiet --top prg_top -f rtl/prg.f -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS)
 	for file in $(RTL_FILES) $(wildcard dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
 

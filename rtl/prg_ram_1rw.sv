@@ -12,26 +12,105 @@ module prg_ram_1rw #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] memory[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
-  logic read_r;
+`ifdef PRG_ASAP7_MACROS
+  localparam int unsigned FLOP_MAX_BITS = 4096;  // larger arrays are macros
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_MAX_BITS;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  // ARRAY
-  always_ff @(posedge i_clk) begin
-    if (i_enable && i_write) begin
-      memory[i_address] <= i_wdata;
+  // FLOP ARRAY
+  if (!USE_MACROS) begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+    logic read_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_enable && i_write) begin
+        memory[i_address] <= i_wdata;
+      end
+      if (i_enable && !i_write) begin
+        rdata_r <= memory[i_address];
+      end
+      read_r <= i_enable && !i_write;
     end
-    if (i_enable && !i_write) begin
-      rdata_r <= memory[i_address];
-    end
-    read_r <= i_enable && !i_write;
+
+    // Read data is defined only in the cycle after a read, as on the macro.
+`ifdef SYNTHESIS
+    assign o_rdata = rdata_r;
+`else
+    assign o_rdata = read_r ? rdata_r : 'x;
+`endif
   end
 
-  // Read data is defined only in the cycle after a read, as on the macro.
-`ifdef SYNTHESIS
-  assign o_rdata = rdata_r;
-`else
-  assign o_rdata = read_r ? rdata_r : 'x;
+`ifdef PRG_ASAP7_MACROS
+  // MACRO TILES
+  // Depth tiles are picked by the high address bits and width tiles sit side by side. Arrays of
+  // 64 words or less use the small macro so that a shallow array does not waste a deep one.
+  if (USE_MACROS) begin : g_macros
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 64) ? 64 : 256;
+    localparam int unsigned TILE_WIDTH = (DEPTH <= 64) ? 21 : 32;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
+
+    logic [ROW_W-1:0] address_row;
+    logic [ROW_W-1:0] read_row_r;
+    logic [TILE_ADDR_W-1:0] tile_address;
+    logic [PADDED_W-1:0] padded_wdata;
+    // Padding bits of the last column are written as zero and never read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PADDED_W-1:0] row_rdata[ROWS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (ROWS > 1) begin : g_row_select
+      assign address_row = i_address[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_single_row
+      assign address_row = '0;
+    end
+
+    assign tile_address = TILE_ADDR_W'(i_address);
+    assign padded_wdata = PADDED_W'(i_wdata);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic tile_enable;
+
+      assign tile_enable = i_enable && (address_row == ROW_W'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (TILE_DEPTH == 64) begin : g_64x21
+          fakeram7_64x21 u_macro (
+              .clk    (i_clk),
+              .ce_in  (tile_enable),
+              .we_in  (i_write),
+              .addr_in(tile_address),
+              .wd_in  (padded_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (i_clk),
+              .ce_in  (tile_enable),
+              .we_in  (i_write),
+              .addr_in(tile_address),
+              .wd_in  (padded_wdata[column*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    // READ SELECT
+    always_ff @(posedge i_clk) begin
+      if (i_enable && !i_write) begin
+        read_row_r <= address_row;
+      end
+    end
+
+    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+  end
 `endif
 
   // ASSERTIONS

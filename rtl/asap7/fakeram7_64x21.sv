@@ -1,0 +1,27 @@
+// Simulation model of the fakeram7_64x21 macro, pins as in its LEF.
+module fakeram7_64x21 #(
+    localparam int unsigned WORDS  = 64,
+    localparam int unsigned BITS   = 21,
+    localparam int unsigned ADDR_W = $clog2(WORDS)
+) (
+    output logic [  BITS-1:0] rd_out,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic              we_in,
+    input  logic [  BITS-1:0] wd_in,
+    input  logic              clk,
+    input  logic              ce_in
+);
+
+  prg_asap7_sram_model #(
+      .DEPTH(WORDS),
+      .WIDTH(BITS)
+  ) u_model (
+      .i_clk    (clk),
+      .i_enable (ce_in),
+      .i_write  (we_in),
+      .i_address(addr_in),
+      .i_wdata  (wd_in),
+      .o_rdata  (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,29 @@
+export PLATFORM = asap7
+export DESIGN_NAME = prg_top
+export DESIGN_NICKNAME = prg_top
+
+PRG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# DESIGN
+export VERILOG_FILES = $(addprefix $(PRG_ROOT)/,$(shell grep -v '^[+-]' $(PRG_ROOT)/rtl/prg.f))
+export VERILOG_DEFINES = -D PRG_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = ACCOUNTS 16 INSTRUMENTS 1024 OPEN_ORDERS 4096
+export SDC_FILE = $(PRG_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+PRG_MACROS = fakeram7_64x21 fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PRG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PRG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
