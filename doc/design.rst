@@ -206,3 +206,18 @@ The simulation models of the wrappers drive X on the read data in every cycle
 that does not follow a read, and on a read that meets a write to the same
 address, so a design that relies on held or bypassed RAM data fails in
 simulation.
+
+With PRG_ASAP7_MACROS defined, arrays of more than 4,096 bits map to the PDK's
+macros and smaller ones stay in flops. A one-port array uses fakeram7_64x21
+tiles up to 64 words and fakeram7_256x32 tiles above. A two-port array uses
+fakeregfile_32x46, _64x64 or _128x64 tiles by depth. Depth tiles are selected
+by the high address bits and width tiles sit side by side, with a registered
+row select on the read mux. At the default size this gives 384 register-file
+tiles for the ledger, 48 for the open-order table, 8 for the reference table
+and 40 one-port tiles for the instrument limit banks. The platform's own
+Verilog models of these macros cannot be used, so rtl/asap7 holds our models
+with the same pins as the LEF views and the same X rules as the wrappers.
+
+The ledger's 384 tiles and its 128-to-1 read mux are large, and every read
+address bit drives 384 macro pins. Synthesis needs buffer trees there before
+timing means anything.
