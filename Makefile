@@ -14,6 +14,7 @@ all: lint elab test
 include syn/synth.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 # LINT
 lint: lint-rtl lint-macros

@@ -1,0 +1,69 @@
+# PROOFS
+# One SymbiYosys task per entry, as unit/task. Any status other than PASS fails the target,
+# so a failed, undecided or timed-out proof stops make.
+FORMAL_BUILD ?= $(BUILD)/formal
+# The longest come first so that two parallel jobs finish close together.
+FORMAL_PROOFS := prg_oot/ownership prg_oot/token prg_ingress/orders prg_ingress/reports \
+	prg_ingress/slots prg_ingress/cover prg_oot/cover prg_egress/prove prg_egress/cover \
+	prg_fifo/depth3 prg_fifo/depth4 prg_fifo/cover
+
+# Recipe variables are escaped so that they are read when the recipe runs.
+define formal_proof_rule
+formal-proof-$(subst /,-,$(1)):
+	@mkdir -p $$(FORMAL_BUILD)/sby
+	@cd formal && sby -f -d $$(abspath $$(FORMAL_BUILD))/sby/$(subst /,-,$(1)) \
+	  $(patsubst %/,%,$(dir $(1))).sby $(notdir $(1)) > $$(FORMAL_BUILD)/sby/$(subst /,-,$(1)).log 2>&1 \
+	  || { tail -n 40 $$(FORMAL_BUILD)/sby/$(subst /,-,$(1)).log; exit 1; }
+	@echo "$(1): $$$$(cat $$(FORMAL_BUILD)/sby/$(subst /,-,$(1))/status)"
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof_rule,$(proof))))
+
+# VERILATOR RUNS
+# Each harness runs its concurrent assertions under random traffic on a fixed seed. The RAM
+# wrapper is the RTL one here, so its undefined read data is randomised.
+FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot
+FORMAL_VERILATOR := verilator --binary --assert --timing -Wall --x-assign unique --x-initial unique \
+	-j 1 formal/waivers.vlt
+FORMAL_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
+
+formal_sim_unit_prg_fifo3 := prg_fifo
+formal_sim_unit_prg_fifo4 := prg_fifo
+formal_sim_unit_prg_egress := prg_egress
+formal_sim_unit_prg_ingress := prg_ingress
+formal_sim_unit_prg_oot := prg_oot
+
+formal_sim_flags_prg_fifo3 := -GDEPTH=3
+formal_sim_flags_prg_fifo4 := -GDEPTH=4
+
+formal_sim_rtl_prg_fifo3 := rtl/prg_fifo.sv
+formal_sim_rtl_prg_fifo4 := rtl/prg_fifo.sv
+formal_sim_rtl_prg_egress := rtl/prg_pkg.sv rtl/prg_egress.sv
+formal_sim_rtl_prg_ingress := rtl/prg_pkg.sv rtl/prg_fifo.sv rtl/prg_ingress.sv
+formal_sim_rtl_prg_oot := rtl/prg_pkg.sv rtl/prg_ram_1r1w.sv rtl/prg_oot.sv
+
+define formal_sim_rule
+formal-sim-$(1):
+	@mkdir -p $$(FORMAL_BUILD)
+	@$$(FORMAL_VERILATOR) -Mdir $$(FORMAL_BUILD)/sim_$(1) --top-module $(formal_sim_unit_$(1))_formal_tb \
+	  $(formal_sim_flags_$(1)) $(formal_sim_rtl_$(1)) formal/$(formal_sim_unit_$(1))_formal.sv \
+	  formal/$(formal_sim_unit_$(1))_formal_tb.sv > $$(FORMAL_BUILD)/sim_$(1).log 2>&1 \
+	  || { tail -n 40 $$(FORMAL_BUILD)/sim_$(1).log; exit 1; }
+	@$$(FORMAL_BUILD)/sim_$(1)/V$(formal_sim_unit_$(1))_formal_tb $$(FORMAL_RUN_FLAGS) \
+	  > $$(FORMAL_BUILD)/sim_$(1).run.log 2>&1 || { tail -n 40 $$(FORMAL_BUILD)/sim_$(1).run.log; exit 1; }
+	@grep -e '_formal_tb:' -e '^  ' $$(FORMAL_BUILD)/sim_$(1).run.log
+endef
+
+$(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))
+
+# TARGET
+# The pieces run two at a time, which keeps the whole target near five minutes.
+FORMAL_PIECES := $(addprefix formal-proof-,$(subst /,-,$(FORMAL_PROOFS))) \
+	$(addprefix formal-sim-,$(FORMAL_SIMS))
+
+.PHONY: formal formal-pieces $(FORMAL_PIECES)
+
+formal:
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 formal-pieces
+
+formal-pieces: $(FORMAL_PIECES)

@@ -64,7 +64,7 @@ The test command, which CI runs from `.ci/run` after installing the Python
 packages in dv/requirements.txt:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -73,6 +73,7 @@ make lint elab test coverage mutants
 | `make elab` | Yosys reads the whole design; no latch, loop, undriven or multiply driven net |
 | `make test` | unit testbenches (dv/unit) and top-level cocotb tests (dv/tests) on five parameter sets |
 | `make coverage` | line and branch coverage of the RTL from all tests, 90% required |
+| `make formal` | SymbiYosys proofs at small sizes, and the same properties in Verilator |
 | `make mutants` | 30 deliberate one-line RTL faults, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
@@ -90,6 +91,7 @@ OpenROAD flow scripts, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 | Order tready low while both outputs are ready | never | 0 of 194,018 cycles | `make test` |
 | RTL line coverage | 90% | 100.0% (1153 of 1153) | `make coverage` |
 | RTL branch coverage | 90% | 99.5% (437 of 439) | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 12 of 12 tasks pass: FIFO, egress and ingress unbounded (abc pdr), open-order tag ownership bounded at depth 19 and token tracking at depth 16 | `make formal` |
 | Mutants killed | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +669.7 ps (synthesis with pre-placement buffering, no wire load) | `make synth` |
 | Cells and macros, default build | - | 139,777 cells, 13,925 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
@@ -110,5 +112,7 @@ and the tightest path is the one from the output treadys to `o_order_tready`.
 - The largest parameter set (64, 4096, 8192) runs only the smoke and
   throughput tests, on request (`python3 dv/run.py --sets max`), because its
   build and initialisation are slow. CI runs the other five sets.
+- The open-order table proofs are bounded (depths 19 and 16), because the
+  unbounded attempts timed out, and no proof covers prg_top as a whole.
 - At the default size the ledger maps to 384 register-file macros with a
   128-to-1 read mux. This is large, and its floorplan has not been tried.
