@@ -509,3 +509,20 @@ class UnitBench:
     def finish(self):
         self.dut._log.info("coverage: " + ", ".join(f"{k} {v}" for k, v in sorted(self.stats.items())))
         self.checker.finish()
+
+
+async def reset_in_mid_traffic(bench, targets, strict_after):
+    """Reset three times with the pipeline and a debug read busy, each followed by a debug read
+    of another target right after initialisation, then traffic and a final sweep."""
+    for _ in range(3):
+        bench.source = bench.random_source(order_rate=0.8, report_rate=0.8)
+        await bench.traffic(bench.rng.randint(800, 1600), debug_every=20)
+        bench.request_debug(targets[0], strict=False)
+        while bench.debug_pending is None:
+            await bench.step()
+        await bench.reset(bench.rng.randint(1, 6), interrupt_init=bench.rng.choice([0, 0, 1, 7, 40]))
+        bench.request_debug(targets[1], strict=strict_after)
+        await bench.traffic(1)
+    await bench.traffic(1500, debug_every=20)
+    await bench.sweep()
+    bench.finish()

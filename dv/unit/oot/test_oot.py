@@ -4,6 +4,7 @@ import cocotb
 
 from oot_model import EMPTY_ROW, OpenOrderTable
 from unit_common import (
+    reset_in_mid_traffic,
     DEBUG_LAG_SLOTS,
     EVENT_ORDER,
     EVENT_REPORT,
@@ -395,18 +396,7 @@ async def full_and_duplicate(dut):
 async def reset_mid_traffic(dut):
     """Reset with the pipeline and a debug read busy, then a debug read and events right after initialisation."""
     bench = await start_bench(dut, "reset_mid_traffic")
-    for _ in range(3):
-        bench.source = bench.random_source(order_rate=0.8, report_rate=0.8)
-        await bench.traffic(bench.rng.randint(800, 1600), debug_every=20)
-        bench.request_debug(bench.hot_sets[0], strict=False)
-        while bench.debug_pending is None:
-            await bench.step()
-        await bench.reset(bench.rng.randint(1, 6), interrupt_init=bench.rng.choice([0, 0, 1, 7, 40]))
-        bench.request_debug(bench.hot_sets[1], strict=True)
-        await bench.traffic(1)
-    await bench.traffic(1500, debug_every=20)
-    await bench.sweep()
-    bench.finish()
+    await reset_in_mid_traffic(bench, bench.hot_sets, strict_after=True)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
