@@ -51,7 +51,9 @@ model forwarded and rejected. It also reads state back through the register
 port at quiet points. ``check_ledger`` and ``check_oot_set`` compare a ledger
 entry or an open-order set with the model, and ``check_counters`` compares all
 counters. A read-back open-order way must also have leaves plus filled equal to
-its quantity.
+its quantity. Pause generators can hold the tready of either output stream
+low, and BREADY and RREADY of the register port too. The monitor counts the
+cycles in which a write or read response waited.
 
 Assertions
 ~~~~~~~~~~
@@ -80,8 +82,8 @@ Tests
 
 Top-level tests are in dv/tests, one cocotb module per topic. Each test fails
 on any model error or sink mismatch, and most also read ledger entries, sets and
-counters back at quiet points. The table gives the stimulus and what the test
-asserts on top of that.
+counters back at quiet points. The table gives the stimulus, what the test
+asserts on top of that, and the parameter sets it runs on.
 
 .. list-table::
    :header-rows: 1
@@ -98,13 +100,23 @@ asserts on top of that.
      - collar, maximum quantity, framing and long-limit rejects seen
      - small, default, corner_a, corner_b, mid, and max on request
    * - test_random.random_mixed_traffic
-     - 3000 orders with malformed, mis-framed and negative-price ones, reports
-       of each type with malformed and unknown ones, side-port and REF_WRITE
-       updates, kill pin, CONTROL.KILL and ACCOUNT_KILL pulses, a 40-cycle
-       window and a small global bucket, under phased random backpressure on
-       both outputs
-     - each reason from FRAMING to GLOBAL_RATE except OOT_FULL and
-       LEDGER_SATURATED (at least 12 reasons in the 400-order runs)
+     - 3000 orders with malformed, mis-framed and negative-price ones, about
+       6% to accounts and 6% to instruments that hold no limits, reports of each
+       type with malformed and unknown ones, side-port and REF_WRITE updates,
+       kill pin, CONTROL.KILL and ACCOUNT_KILL pulses, limit commits with and
+       without new records (some followed at once by a table command), register
+       rounds (staging read-back, out-of-range commands, unmapped, unaligned,
+       read-only and write-only addresses, debug reads), a 40-cycle window and a
+       small global bucket, all under phased random backpressure on both
+       outputs and on BREADY and RREADY
+     - more than a tenth of the orders pass, no order to an unloaded account or
+       instrument passes and more than 1% go there, the first commit loads the
+       top table entries, each bank epoch of 40 or more orders has a pass, all
+       four register rounds ran, BREADY and RREADY were held low. The full run
+       also needs each reason from FRAMING to GLOBAL_RATE except OOT_FULL and
+       LEDGER_SATURATED, two commits of each kind and a pass on every loaded
+       account and on every instrument with a valid, unhalted reference, and
+       the 400-order run needs 12 reasons.
      - small, default, and 400 orders on corner_a, corner_b, mid
    * - test_throughput.back_to_back
      - 1500 back-to-back four-beat orders, one report every four cycles, both
@@ -141,7 +153,8 @@ asserts on top of that.
      - side-port and REF_WRITE updates around stage 1, a side-port write past
        the table, REF_WRITE against a waiting side-port transfer
      - the side-port verdict per offset, both REF_WRITE verdicts, the write
-       past the table ignored
+       past the table ignored. The REF_WRITE against the side port is checked
+       by the model only.
      - small
    * - test_corners.stalls_after_each_stage
      - output stall patterns of 1 to 7 ready and 1 to 4 stalled cycles
@@ -175,6 +188,13 @@ asserts on top of that.
      - LEDGER_SATURATED in both cases, cleared by the restore, sticky
        STATUS.SATURATION_SEEN
      - small
+   * - test_stateful.ledger_clipping
+     - open buy quantity driven to 2^48 - 1 and past it by buys, then after a
+       reset a position driven to -2^47 by a fill and below it by an overfill
+     - each bound reached exactly without the saturated flag and passed with
+       it, LEDGER_SATURATED for buys and sells afterwards, also after a cancel,
+       STATUS.SATURATION_SEEN as in the model, also after the reset
+     - small
    * - test_stateful.full_set_and_token_cases
      - four live tokens in one set, a fifth, a token elsewhere, a duplicate,
        each report type, an unknown token, a repeated fill
@@ -193,28 +213,28 @@ asserts on top of that.
      - notional at plus and minus the maximum and one unit beyond, large orders
        at negative prices, the most negative product
      - the intended verdict of each case
-     - small
+     - small, default
    * - test_review.reports_during_long_stall
      - eight reports through a long stall, the last a fill or a cancel, then an
-       order
-     - at least two reports waited at its first beat, report tready held back,
-       the verdicts
-     - small
+       order, three times
+     - the last report before the order's first beat, three reports waiting at
+       that beat, report tready held back, the verdicts
+     - small, default
    * - test_review.commit_busy_never_stalls
      - table commands and CONTROL writes during the limit copy, with one-beat
        orders in every cycle
      - refusals, no slower write, a copy shorter than 4 x INSTRUMENTS cycles
-     - small
+     - small, default
    * - test_review.restore_after_reset
      - reset after a fill, LEDGER_WRITE with kill clear and swept across events
        in flight, orders against the restored position
      - both responses in the sweep, and the verdicts
-     - small
+     - small, default
    * - test_review.stall_between_read_and_use
      - a stall before each of stages 4 to 8, with a report in the next slot on
        the same or another set
      - the placement of stall and report, and both verdicts
-     - small
+     - small, default
    * - test_registers.commit_busy_refusals
      - INST_WRITE, ACCT_WRITE and COMMIT while busy, REF_WRITE, with four-beat
        and one-beat orders
@@ -227,8 +247,9 @@ asserts on top of that.
      - small, default
    * - test_registers.register_map
      - read-write registers, unmapped addresses, TIME and WINDOW latches, range
-       refusals, debug reads while one runs
-     - more than 120 reads checked by the model
+       and kill refusals, debug reads while one runs, with BREADY and RREADY
+       low in 40% of cycles
+     - more than 120 reads checked by the model, BREADY and RREADY held low
      - small, default
    * - test_registers.debug_reads_and_counters
      - bursts with overfills and fill mismatches, debug reads and counters
@@ -237,10 +258,12 @@ asserts on top of that.
      - small, default
    * - test_registers.access_rules
      - writes to read-only and reads of write-only registers, unaligned
-       accesses, COUNTER_CLEAR against an output beat, a table command right
-       behind COMMIT, LEDGER_WRITE behind LEDGER_READ
-     - the responses, COUNTER_CLEAR met an output in both cycles, DEBUG_STATUS
-       read clear
+       accesses, COUNTER_CLEAR against an output beat, INST_WRITE 0 to 2 cycles
+       behind COMMIT, LEDGER_WRITE 0 to 3 cycles behind LEDGER_READ
+     - OKAY for the read-only writes, zero for the write-only reads, SLVERR
+       for the unaligned accesses, COUNTER_CLEAR met an output in both cycles,
+       DEBUG_STATUS read clear. The responses behind COMMIT and LEDGER_READ are
+       checked by the model only.
      - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
@@ -258,7 +281,9 @@ asserts on top of that.
    * - test_reset.reset_each_port_then_first_cycle
      - a reset while each port is in the middle of a transfer, then a transfer
        on each port in the first cycle after reset and after initialisation
-     - handshake cycles after reset and at the end of initialisation
+     - register handshakes as fast as on an idle port, the answers right after
+       reset, the same initialisation length each time, each transfer taken at
+       the end of initialisation
      - small, corner_a
    * - unit test_oot: random_mixed, back_to_back, full_and_duplicate,
        reset_mid_traffic, dont_care_inputs
@@ -314,20 +339,31 @@ Parameter sets
      - 4096
      - 8192
 
-The max set runs only when asked for with ``--sets max``, so it is not part
-of ``make test`` or of the coverage figures below. The large unit
+dv/run.py runs small, default, corner_a, corner_b and mid by default. The max
+set runs only when asked for with ``--sets max``. The large unit
 configuration has the maximum sizes. Each simulation starts from random
 initial state (``--x-initial unique`` with ``+verilator+rand+reset+2``) on a
 fixed seed, and the RAM models drive X on read data in every cycle that does
 not follow a read.
 
+RAM macro models
+~~~~~~~~~~~~~~~~
+
+``make test-macros`` copies rtl/ into its build folder, defines
+PRG_ASAP7_MACROS and runs test_smoke on small and default with the macro
+models of rtl/asap7. Arrays of more than 4,096 bits then go through the ASAP7
+macro tiles, with their row decode and registered row select, and smaller ones
+stay in flops. The macro models drive X under the same rules as the wrapper
+models. Only the smoke test runs this way.
+
 Cover points
 ------------
 
-A cover point is a feature or corner case from the requirements or the design
-review that a test must reach. The test that reaches it also observes it and
-fails when the point was missed, so a passing run has hit each point below.
-Where the observation is of another kind, the table says so.
+A cover point is a feature or corner case from the requirements, the design
+review or the second review of this plan (test_review) that a test must reach.
+The test that reaches it also observes it and fails when the point was
+missed, so a passing run has hit each point below. Where the observation is of
+another kind, the table says so.
 
 .. list-table::
    :header-rows: 1
@@ -346,8 +382,26 @@ Where the observation is of another kind, the table says so.
      - asserted tready, latency and order rate
    * - each reject reason
      - test_random.random_mixed_traffic,
-       test_stateful.full_set_and_token_cases, test_stateful.ledger_saturation
+       test_stateful.full_set_and_token_cases, test_stateful.ledger_saturation,
+       test_stateful.ledger_clipping
      - asserted set of reasons seen
+   * - orders to accounts and instruments that hold no limits, and to the top
+       table entries before their first load
+     - test_random.random_mixed_traffic
+     - asserted count of such orders, none passing, and the top entries loaded
+       by the first commit
+   * - limit commits under traffic, with and without new records
+     - test_random.random_mixed_traffic, test_corners.commit_in_burst
+     - asserted commits of each kind and a pass in every busy bank epoch, and
+       commit beat offsets 0 to 3
+   * - register traffic beside order traffic: staging read-back, refused
+       commands, odd addresses and debug reads
+     - test_random.random_mixed_traffic
+     - asserted that all four kinds of round ran. The model checks each
+       response and read value.
+   * - BREADY and RREADY held low
+     - test_random.random_mixed_traffic, test_registers.register_map
+     - asserted stall cycles on both channels
    * - a fill committing next to an order on the same key
      - test_stateful.fill_meets_order_every_offset, unit test_ledger
        back_to_back and random_mixed
@@ -364,6 +418,10 @@ Where the observation is of another kind, the table says so.
    * - a limit commit in the middle of a burst
      - test_corners.commit_in_burst
      - asserted beat offsets 0 to 3 and both verdicts
+   * - a table command right behind COMMIT and during the limit copy
+     - test_registers.commit_busy_refusals, test_registers.access_rules,
+       test_review.commit_busy_never_stalls, test_random.random_mixed_traffic
+     - asserted refusals, write latency and copy duration
    * - kill raised between the first and last beats of an order
      - test_corners.kill_pin_every_position,
        test_corners.kill_bits_every_position
@@ -377,19 +435,26 @@ Where the observation is of another kind, the table says so.
    * - reports beside a stream of one-beat orders
      - test_stateful.one_beat_orders_with_report_stream
      - asserted commit within 8 ready cycles
-   * - reports waiting through a stall before an order
+   * - reports waiting through a stall before an order, with the queue full
      - test_stateful.reports_during_stall_then_order,
        test_review.reports_during_long_stall
-     - asserted number of waiting reports and verdicts
+     - asserted three waiting reports and the verdicts
    * - a stall after each pipeline stage with RAM data due
-     - test_corners.stalls_after_each_stage,
-       test_review.stall_between_read_and_use, both unit benches
+     - test_corners.stalls_after_each_stage, both unit benches
      - asserted stalled stages, and the unit benches require a stall with read
        data due
+   * - a stall between a table read and its use, with a report on the same or
+       another set in the next slot
+     - test_review.stall_between_read_and_use
+     - asserted stall and slot placement and both verdicts
    * - ledger saturation and LEDGER_SATURATED
      - test_stateful.ledger_saturation, unit test_ledger.saturation
      - asserted verdicts, and the unit bench requires a saturation event and a
        saturated order
+   * - open quantity at 2^48 - 1 and position at -2^47, reached exactly and
+       passed
+     - test_stateful.ledger_clipping, unit test_ledger
+     - asserted entry and flag at each bound and the verdicts after
    * - a full open-order set and a duplicate token
      - test_stateful.full_set_and_token_cases, unit test_oot
      - asserted verdicts, and the unit bench requires both cases
@@ -398,11 +463,8 @@ Where the observation is of another kind, the table says so.
      - asserted verdict of each case
    * - a reference update against stage 1, and REF_WRITE against the side port
      - test_corners.reference_race
-     - asserted verdict per offset
-   * - commands during the limit copy with one-beat orders
-     - test_review.commit_busy_never_stalls,
-       test_registers.commit_busy_refusals
-     - asserted refusals, write latency and copy duration
+     - asserted verdict per offset. The clash with the side port is checked by
+       the model only.
    * - table commands around the end of initialisation
      - test_registers.table_commands_at_init_end
      - asserted BVALID offsets -1 to 2
@@ -413,37 +475,154 @@ Where the observation is of another kind, the table says so.
      - test_reset, reset_mid_traffic of both unit benches
      - The model checks the outputs in reset and the length of initialisation.
        These tests reset by construction.
-   * - a transfer on each port in the first cycle after reset and after
-       initialisation
+   * - a reset with each port in mid-transfer, then a transfer on each port in
+       the first cycle after reset and after initialisation
      - test_reset.reset_each_port_then_first_cycle
-     - asserted handshake cycles
+     - asserted handshake cycles and responses
    * - the parameter ranges
      - the five default parameter sets of dv/run.py and the large unit
        configuration
      - Both runners report each set, and a set that does not build or run
        fails.
 
-Running
+Mutants
 -------
 
-``make test`` runs the unit benches (dv/unit/run.py) and the top-level tests
-(dv/run.py), and a failure in either fails the target. dv/run.py takes
-``--only`` with module or module.test names and ``--sets`` with parameter set
-names, lists its jobs with ``--list`` and prints a table of results and of the
-measured targets at the end. A failing test that is listed in
-dv/known_issues.txt is shown as a known failure and does not fail the run.
-dv/unit/run.py takes ``--unit``, ``--config`` and ``--test``.
+dv/mutants/mutants.tsv holds 30 one-line RTL faults, each with its file, old
+and new text and the test meant to catch it. dv/mutants/draw.py drew them once
+with shuf on a fixed seed from the logic lines of the nine units, outside port
+lists and assertions. Each unit's share follows its size, and the draw is half
+control and half data lines. Each fault is taken from a fixed list of
+operators and kept only if the design still lints. prg_fifo, the smallest
+unit, drew none. The table was committed before any run.
 
-``make coverage`` runs dv/coverage/check.py, described below.
+``make mutants`` extracts the committed tree, applies each row to its own copy
+and runs the named test on the small set. That test is
+test_random.random_mixed_traffic for most rows and the random_mixed unit test
+for prg_oot and prg_ledger. A mutant counts as killed only if the same test
+passes on an unmutated copy, and a survivor fails the target unless it is
+proved equivalent with eqy or waived with a reason (at most two). All 30 are
+killed, 22 by the model or a test check, 7 by an assertion and 1 by the
+watchdog.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four units at small sizes. Each property is
+written twice in formal/, as an immediate assertion for the proof and as
+concurrent SVA, and a Verilator run of each harness with random traffic checks
+the SVA form. A failed, undecided or timed-out proof fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Properties
+     - Size
+     - Engine and depth
+   * - prg_fifo
+     - occupancy, empty and full; a tracked entry leaves once, in order, with
+       its data
+     - DEPTH 3 and 4
+     - abc pdr, unbounded
+   * - prg_egress
+     - advance ignores the idle stream; never both tvalids; every beat leaves
+       exactly 12 ready cycles later; one output event per first beat;
+       streams hold while stalled
+     - package widths
+     - abc pdr, unbounded
+   * - prg_ingress
+     - ready rules; at most three waiting reports; slot rule; orders four slots
+       apart; a report accepted before an order's first beat takes its slot
+       first; every report takes a slot within 4 ready cycles of becoming
+       eligible
+     - ACCOUNTS 4, INSTRUMENTS 4
+     - abc pdr, unbounded
+   * - prg_oot
+     - no two valid ways of a row share a tag
+     - 2 sets of 4 ways
+     - abc bmc3, bounded at depth 19
+   * - prg_oot
+     - a live token is always a duplicate; a report hits only outside the
+       four-slot install window; leaves, counts and ledger key
+     - 2 sets of 4 ways
+     - smtbmc, bounded at depth 16
+
+The open-order proofs are bounded because the unbounded attempts timed out,
+and a fifth order into one set needs about depth 24, so set overflow is
+covered only by simulation. prg_top is too large for the proofs at any size,
+because an order can only be installed after initialisation and table loads.
+
+Running and results
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make test``
+     - unit benches (dv/unit/run.py) and top-level tests (dv/run.py) on the
+       five default sets
+   * - ``make test-macros``
+     - test_smoke with the ASAP7 macro models on small and default
+   * - ``make coverage``
+     - both runners with coverage, then the merge and the check below
+   * - ``make mutants``
+     - the 30 mutants, four at a time unless MUTANT_JOBS says otherwise
+
+A failure in either runner fails ``make test``. dv/run.py takes ``--only``
+with module or module.test names and ``--sets`` with parameter set names,
+lists its jobs with ``--list`` and prints a table of results and of the
+measured targets at the end. A failing test that is listed in
+dv/known_issues.txt is shown as a known failure and does not fail the run. The
+list is empty at present. dv/unit/run.py takes ``--unit``, ``--config`` and
+``--test``.
+
+The latest runs gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make coverage``, top level
+     - model self-tests and 60 test runs over the five default sets pass
+   * - ``make coverage``, unit benches
+     - 14 of 14 pass
+   * - ``make test-macros``
+     - 2 of 2 pass
+   * - ``dv/run.py --sets max``
+     - model self-tests, test_smoke and test_throughput pass
+   * - ``make mutants``
+     - 30 of 30 killed, in about 16 minutes one at a time
+
+dv/run.py measured these targets in the coverage run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Measured
+   * - latency in ready cycles
+     - 12
+     - 12 for all 6412 passed and 13469 rejected orders
+   * - sustained order rate, small and default
+     - 0.25 per cycle
+     - 1500 orders in 6002 cycles, with 0.25 reports per cycle
+   * - order tready low with both outputs ready
+     - never
+     - 0 of 194018 cycles
 
 Coverage
 --------
 
 Both runners take ``--coverage``, which builds with Verilator's
 ``--coverage-line`` and ``--coverage-user`` and writes one data file per
-simulation. dv/coverage/check.py runs both runners in its build folder, merges
-the data files with ``verilator_coverage`` and computes two figures per RTL
-file:
+simulation. ``make coverage`` runs dv/coverage/check.py, which runs both
+runners in its build folder, merges the data files with ``verilator_coverage``
+and computes two figures per RTL file:
 
 - Line coverage counts the source lines that a Verilator coverage point spans.
   A line is covered when one of its points was hit in any instance or run.
@@ -455,15 +634,13 @@ sections under ``ifndef SYNTHESIS`` and the simulation side of ``ifdef
 SYNTHESIS`` in the RAM wrappers. Other exclusions are listed in
 dv/coverage/exclusions.txt as file, source line and reason, and an entry
 without a reason or whose line no longer exists fails the check. The list is
-empty at present. The target fails when either total is below 90%, when a runner
-fails, or when any step leaves no data. Annotated sources are written to the
-build folder.
+empty at present. The target fails when either total is below 90%, when a
+runner fails, or when any step leaves no data. Annotated sources are written
+to the build folder.
 
-The figures below were measured by dv/coverage/check.py, which ``make
-coverage`` runs, over the default parameter sets of both runners. In that run
-all 54 top-level tests, the model self-tests and the 14 unit tests passed. It
-took about 9 minutes with fresh builds and 4 minutes when the builds were
-reused.
+The figures below come from ``make coverage`` over the five default sets and
+both unit configurations, 37 data files in all. The run took about 8 minutes
+with fresh builds.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +653,7 @@ reused.
      - 36 of 36
    * - prg_csr.sv
      - 343 of 343
-     - 126 of 128
+     - 128 of 128
    * - prg_egress.sv
      - 41 of 41
      - 13 of 13
@@ -506,17 +683,18 @@ reused.
      - 65 of 65
    * - total
      - 1153 of 1153 (100.0%)
-     - 437 of 439 (99.5%)
+     - 439 of 439 (100.0%)
 
-prg_top.sv and prg_pkg.sv contain no coverage points. The two missed arms in
-prg_csr.sv are taken only in cycles with BREADY or RREADY low, and the
-AXI4-Lite master of the testbench keeps both high.
+prg_top.sv and prg_pkg.sv contain no coverage points. The macro side of the
+RAM wrappers is not compiled in these runs, and the models in rtl/asap7 are
+not counted, so they have no figure.
 
-Note that line coverage says little here. The smoke test alone reaches 91% of
-the lines and 77% of the branch arms, because most blocks of a pipeline run in
-each cycle. The cover points above carry the weight, and branch coverage is
-the figure to watch. Coverage is also counted from time zero, so a
-combinational arm taken on random initial state during reset counts as hit.
+Note that line coverage says little here. The smoke test alone on the small
+set reaches 90.9% of the lines and 76.8% of the branch arms, because most
+blocks of a pipeline run in each cycle. The cover points above carry the
+weight, and branch coverage is the figure to watch. Coverage is also counted
+from time zero, so a combinational arm taken on random initial state during
+reset counts as hit.
 
 What is not checked
 -------------------
@@ -525,5 +703,9 @@ What is not checked
   at quiet points, through debug reads. Comparison after each event is done
   by the unit benches, and at the top level a wrong state shows only through
   a later verdict.
-- BREADY and RREADY are never held low (see Coverage).
+- The max set is not part of any make target, and only the smoke and
+  throughput tests run on it.
+- The macro tiles are run only by the smoke test at two sizes, and their
+  coverage is not measured.
+- Each mutant is run against one test on the small set only.
 - Timing at 360 MHz is not checked by simulation.

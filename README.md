@@ -90,7 +90,7 @@ OpenROAD flow scripts, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 | Sustained order rate, reports at one per four cycles | one order per four cycles | 0.250 orders per cycle (1,500 orders in 6,002 cycles), small and default builds | `make test` |
 | Order tready low while both outputs are ready | never | 0 of 194,018 cycles | `make test` |
 | RTL line coverage | 90% | 100.0% (1153 of 1153) | `make coverage` |
-| RTL branch coverage | 90% | 99.5% (437 of 439) | `make coverage` |
+| RTL branch coverage | 90% | 100.0% (439 of 439) | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 12 of 12 tasks pass: FIFO, egress and ingress unbounded (abc pdr), open-order tag ownership bounded at depth 19 and token tracking at depth 16 | `make formal` |
 | Mutants killed | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +669.7 ps (synthesis with pre-placement buffering, no wire load) | `make synth` |
