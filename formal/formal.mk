@@ -1,7 +1,7 @@
 # PROOFS
 # One SymbiYosys task per entry, as unit/task. Any status other than PASS fails the target,
 # so a failed, undecided or timed-out proof stops make.
-FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 # The longest come first so that two parallel jobs finish close together.
 FORMAL_PROOFS := prg_oot/ownership prg_oot/token prg_ingress/orders prg_ingress/reports \
 	prg_ingress/slots prg_ingress/cover prg_oot/cover prg_egress/prove prg_egress/cover \
