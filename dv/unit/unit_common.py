@@ -526,3 +526,22 @@ async def reset_in_mid_traffic(bench, targets, strict_after):
     await bench.traffic(1500, debug_every=20)
     await bench.sweep()
     bench.finish()
+
+
+async def random_traffic_phases(bench, hot_targets):
+    """Normal traffic with debug reads, then dense traffic without stalls, then dense traffic with
+    stalls packed after reads and at commit, each followed by a sweep."""
+    bench.source = bench.random_source()
+    await bench.traffic(8000, debug_every=40)
+    await bench.sweep(hot_targets)
+
+    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
+    bench.policy = never_stall
+    await bench.traffic(3000)
+    await bench.sweep(hot_targets)
+
+    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
+    bench.policy = AdvancePolicy(bench.rng, stall=0.3, stall_after_read=0.7, stall_at_commit=0.5, long_stall=0.01)
+    await bench.traffic(8000, debug_every=30)
+    await bench.sweep()
+

@@ -5,6 +5,7 @@ import cocotb
 from ledger_model import OPEN_MAX, POSITION_MAX, POSITION_MIN, ZERO_ENTRY, Ledger, LedgerEntry
 from oot_model import OpenOrderTable
 from unit_common import (
+    random_traffic_phases,
     reset_in_mid_traffic,
     DEBUG_LAG_SLOTS,
     EVENT_ORDER,
@@ -465,19 +466,7 @@ async def start_bench(dut, name):
 async def random_mixed(dut):
     """Random orders and reports on a few hot keys, limits at the edge of exposure, debug reads under traffic."""
     bench = await start_bench(dut, "random_mixed")
-    bench.source = bench.random_source()
-    await bench.traffic(8000, debug_every=40)
-    await bench.sweep(bench.hot_keys)
-
-    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
-    bench.policy = never_stall
-    await bench.traffic(3000)
-    await bench.sweep(bench.hot_keys)
-
-    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
-    bench.policy = AdvancePolicy(bench.rng, stall=0.3, stall_after_read=0.7, stall_at_commit=0.5, long_stall=0.01)
-    await bench.traffic(8000, debug_every=30)
-    await bench.sweep()
+    await random_traffic_phases(bench, bench.hot_keys)
     bench.require("order passed", "long fail", "short fail", "hit 2", "hit 3", "hit 4", "overfill")
     bench.require("unknown report")
     bench.require_pairs(range(1, 4))

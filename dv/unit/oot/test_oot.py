@@ -4,6 +4,7 @@ import cocotb
 
 from oot_model import EMPTY_ROW, OpenOrderTable
 from unit_common import (
+    random_traffic_phases,
     reset_in_mid_traffic,
     DEBUG_LAG_SLOTS,
     EVENT_ORDER,
@@ -294,19 +295,7 @@ async def start_bench(dut, name):
 async def random_mixed(dut):
     """Random orders and reports on a few hot sets, normal and dense, with debug reads under traffic."""
     bench = await start_bench(dut, "random_mixed")
-    bench.source = bench.random_source()
-    await bench.traffic(8000, debug_every=40)
-    await bench.sweep(bench.hot_sets)
-
-    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
-    bench.policy = never_stall
-    await bench.traffic(3000)
-    await bench.sweep(bench.hot_sets)
-
-    bench.source = bench.random_source(order_rate=1.0, report_rate=1.0)
-    bench.policy = AdvancePolicy(bench.rng, stall=0.3, stall_after_read=0.7, stall_at_commit=0.5, long_stall=0.01)
-    await bench.traffic(8000, debug_every=30)
-    await bench.sweep()
+    await random_traffic_phases(bench, bench.hot_sets)
     bench.require("install", "duplicate", "full", "unknown in install window", "overfill", "mismatch")
     bench.require_pairs(range(1, 5))
     bench.finish()
