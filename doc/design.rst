@@ -165,6 +165,52 @@ selected by the final verdict. The report path computes every candidate update
 (open minus fill, open minus leaves, each saturated) in parallel with the fill
 against leaves compare, and then selects.
 
+Observation points
+------------------
+
+The top-level testbench watches the commit sequence through the signals below
+and through nothing else inside the gate. They are kept public in simulation
+by name, so they are part of the design's contract with the testbench and keep
+their names and meaning.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``prg_top.advance``
+     - high in a ready cycle
+   * - ``prg_top.event_s7``
+     - the slot at commit (``event_t``); kind NONE is an empty slot
+   * - ``prg_top.u_ledger.write_valid_r``
+     - the commit of the previous cycle writes the ledger in this cycle
+   * - ``prg_top.u_ledger.u_table.i_write_address``
+     - ledger index, account in the high bits and instrument in the low bits,
+       log2 ACCOUNTS + log2 INSTRUMENTS bits
+   * - ``prg_top.u_ledger.u_table.i_wdata``
+     - the new ledger entry (``ledger_entry_t``)
+   * - ``prg_top.u_oot.write_r``
+     - the commit of the previous cycle writes the open-order table in this
+       cycle
+   * - ``prg_top.u_oot.u_table.i_write_address``
+     - set index
+   * - ``prg_top.u_oot.u_table.i_wdata``
+     - the new row, four ways with way 0 in the low bits
+
+A slot commits in a cycle in which ``advance`` is high and ``event_s7`` holds
+an order or a report. Both tables write a commit in the next clock cycle,
+whether or not that cycle is a ready cycle, and a commit that changes nothing
+in a table leaves that table's write flag low. The write flags are low while
+an initialisation sweep or a restore writes the table, so the RAM ports carry
+a commit exactly when the flag is high.
+
+Each open-order way is packed, from the most significant bit, as valid (1),
+acked (1), sell (1), tag (16 - log2(OPEN_ORDERS / 4)), account
+(log2 ACCOUNTS), instrument (log2 INSTRUMENTS), leaves (32) and filled (32).
+The tag is the token without its set bits, so a way's token is tag x
+(OPEN_ORDERS / 4) + set. Fields of a way whose valid bit is clear are
+meaningless.
+
 Notional and collar
 -------------------
 

@@ -560,14 +560,17 @@ Where requests meet
 Registers
 ---------
 
-All registers are 32 bits at 4-byte aligned addresses. WSTRB is ignored and
-every write writes the whole register. A write takes effect in the cycle in
+All registers are 32 bits at 4-byte aligned addresses. A write to a
+read-write register changes only the bytes whose WSTRB bit is set, and the
+other bytes keep their value. A write to a command register must have all four
+WSTRB bits set. Any other strobe pattern answers SLVERR and does nothing. A
+write takes effect in the cycle in
 which BVALID is first asserted for it: register fields hold the new value from
 that cycle, and commands are performed in that cycle, so a table write is
 visible to reads from the next cycle and COMMIT changes the bank for orders
 whose first beat is accepted from the next cycle. Unmapped and unaligned
 addresses answer SLVERR, reads with zero data. A write to a read-only register
-answers OKAY and has no effect, and a read of a write-only register returns
+answers OKAY and has no effect whatever its strobes, and a read of a write-only register returns
 zero with OKAY. Bits outside the defined fields of STATUS, CONFIG, the counters
 and the data registers read as zero. The port never stalls a transfer because
 of traffic or a busy table.
@@ -582,7 +585,8 @@ of traffic or a busy table.
    * - 0x000
      - ID
      - RO
-     - 0x50524701
+     - [31:8] 0x505247, [7:4] major version, [3:0] minor version; 0x50524710
+       for version 1.0
    * - 0x004
      - CONFIG
      - RO
@@ -731,6 +735,8 @@ the first cycle in which STATUS.INIT_DONE reads one is therefore never refused
 for initialisation. STATUS.COMMIT_BUSY is set from the cycle after the BVALID
 of an accepted COMMIT until the copy ends. The port answers at most one write
 every two cycles, so the command after a COMMIT always sees COMMIT_BUSY set.
+Every command is also refused when its WSTRB is not 0xF, before any of the
+conditions below are looked at.
 
 .. list-table::
    :header-rows: 1
