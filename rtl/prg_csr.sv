@@ -6,7 +6,8 @@ module prg_csr
     parameter  int unsigned INSTRUMENTS = 1024,
     parameter  int unsigned OPEN_ORDERS = 4096,
     localparam int unsigned SETS        = OPEN_ORDERS / OOT_WAYS,
-    localparam int unsigned SET_W       = $clog2(SETS)
+    localparam int unsigned SET_W       = $clog2(SETS),
+    localparam int unsigned STROBE_W    = CSR_DATA_W / 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,10 +18,7 @@ module prg_csr
     input logic i_csr_wvalid,
     output logic o_csr_wready,
     input logic [CSR_DATA_W-1:0] i_csr_wdata,
-    // Waived because every write writes the whole register.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [3:0] i_csr_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [STROBE_W-1:0] i_csr_wstrb,
     output logic o_csr_bvalid,
     input logic i_csr_bready,
     output logic [1:0] o_csr_bresp,
@@ -110,6 +108,7 @@ module prg_csr
   localparam int unsigned OOT_RESERVED_W = CSR_DATA_W - 3 - ACCOUNT_FIELD_W - TOKEN_W;
 
   typedef logic [CSR_DATA_W-1:0] word_t;
+  typedef logic [STROBE_W-1:0] strobe_t;
   typedef word_t [INST_DATA_WORDS-1:0] inst_words_t;
   typedef word_t [ACCT_DATA_WORDS-1:0] acct_words_t;
   typedef word_t [LEDGER_DATA_WORDS-1:0] ledger_words_t;
@@ -183,6 +182,16 @@ module prg_csr
     logic [CSR_ADDR_W-1:0] offset;
     offset = address - base;
     return (offset[WORD_BYTES_W-1:0] == '0) && (32'(offset[CSR_ADDR_W-1:WORD_BYTES_W]) < words);
+  endfunction
+
+  // BYTE MERGE
+  function automatic word_t merge_bytes(input word_t current, input word_t written,
+                                        input strobe_t strobe);
+    word_t merged;
+    for (int lane = 0; lane < STROBE_W; lane++) begin
+      merged[lane*8+:8] = strobe[lane] ? written[lane*8+:8] : current[lane*8+:8];
+    end
+    return merged;
   endfunction
 
   // RECORD WORDS
@@ -271,6 +280,8 @@ module prg_csr
   logic [CSR_ADDR_W-1:0] aw_addr_r;
   logic w_valid_r;
   word_t w_data_r;
+  strobe_t w_strobe_r;
+  logic w_strobe_full_r;
   logic bvalid_r;
   logic [1:0] bresp_r;
   logic aw_accept;
@@ -332,35 +343,41 @@ module prg_csr
       CSR_REF_FLAGS: write_select.ref_flags = 1'b1;
       CSR_LEDGER_KEY: write_select.ledger_key = 1'b1;
       CSR_OOT_SET: write_select.oot_set = 1'b1;
-      CSR_COUNTER_CLEAR: write_select.counter_clear = 1'b1;
+      CSR_COUNTER_CLEAR: begin
+        write_select.counter_clear = 1'b1;
+        write_refused = !w_strobe_full_r;
+      end
       CSR_COMMIT: begin
         write_select.commit = 1'b1;
-        write_refused = !i_init_done || i_commit_busy;
+        write_refused = !w_strobe_full_r || !i_init_done || i_commit_busy;
       end
       CSR_INST_WRITE: begin
         write_select.inst_write = 1'b1;
-        write_refused = !i_init_done || i_commit_busy || !index_below_instruments;
+        write_refused = !w_strobe_full_r || !i_init_done || i_commit_busy
+            || !index_below_instruments;
       end
       CSR_ACCT_WRITE: begin
         write_select.acct_write = 1'b1;
-        write_refused = !i_init_done || i_commit_busy || !index_below_accounts;
+        write_refused = !w_strobe_full_r || !i_init_done || i_commit_busy || !index_below_accounts;
       end
       CSR_REF_WRITE: begin
         write_select.ref_write = 1'b1;
-        write_refused = !i_init_done || !index_below_instruments;
+        write_refused = !w_strobe_full_r || !i_init_done || !index_below_instruments;
       end
       CSR_LEDGER_READ: begin
         write_select.ledger_read = 1'b1;
-        write_refused = !i_init_done || !ledger_key_in_range || ledger_read_busy_r;
+        write_refused = !w_strobe_full_r || !i_init_done || !ledger_key_in_range
+            || ledger_read_busy_r;
       end
       CSR_LEDGER_WRITE: begin
         write_select.ledger_write = 1'b1;
-        write_refused = !i_init_done || !kill_r || !ledger_key_in_range || !i_ledger_restore_ready
-            || ledger_read_busy_r;
+        write_refused = !w_strobe_full_r || !i_init_done || !kill_r || !ledger_key_in_range
+            || !i_ledger_restore_ready || ledger_read_busy_r;
       end
       CSR_OOT_READ: begin
         write_select.oot_read = 1'b1;
-        write_refused = !i_init_done || (oot_set_r >= CSR_DATA_W'(SETS)) || oot_read_busy_r;
+        write_refused = !w_strobe_full_r || !i_init_done || (oot_set_r >= CSR_DATA_W'(SETS))
+            || oot_read_busy_r;
       end
       // Writes to read-only registers are answered and have no effect.
       CSR_ID, CSR_CONFIG, CSR_STATUS, CSR_TIME_LO, CSR_TIME_HI, CSR_WINDOW_LO, CSR_WINDOW_HI,
@@ -416,7 +433,9 @@ module prg_csr
       aw_addr_r <= i_csr_awaddr;
     end
     if (w_accept) begin
-      w_data_r <= i_csr_wdata;
+      w_data_r        <= i_csr_wdata;
+      w_strobe_r      <= i_csr_wstrb;
+      w_strobe_full_r <= &i_csr_wstrb;
     end
   end
 
@@ -428,29 +447,56 @@ module prg_csr
   acct_words_t acct_words_written;
   ledger_words_t ledger_words_written;
   ledger_entry_t ledger_data_loaded;
+  word_t window_length_written;
+  bucket_rate_t global_rate_written;
+  word_t ref_price_written;
+  ledger_key_t ledger_key_written;
+  word_t oot_set_written;
   // Waived because only the bits of existing accounts are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_ACCOUNTS-1:0] account_kill_written;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    inst_words_written = inst_to_words(inst_data_r);
-    inst_words_written[block_word(aw_addr_r, CSR_INST_DATA0)] = w_data_r;
-
-    acct_words_written = acct_to_words(acct_data_r);
-    acct_words_written[block_word(aw_addr_r, CSR_ACCT_DATA0)] = w_data_r;
-
-    // A debug read that completes in the cycle of a data write loads first,
-    // so the written word wins.
-    ledger_data_loaded = i_ledger_debug_done ? i_ledger_debug_entry : ledger_data_r;
-    ledger_words_written = ledger_to_words(ledger_data_loaded);
-    ledger_words_written[block_word(aw_addr_r, CSR_LEDGER_DATA0)] = w_data_r;
+    window_length_written = merge_bytes(window_length_r, w_data_r, w_strobe_r);
+    global_rate_written = merge_bytes(global_rate_r, w_data_r, w_strobe_r);
+    ref_price_written = merge_bytes(ref_data_r.price, w_data_r, w_strobe_r);
+    ledger_key_written = merge_bytes(ledger_key_r, w_data_r, w_strobe_r);
+    ledger_key_written.reserved = '0;
+    oot_set_written = merge_bytes(oot_set_r, w_data_r, w_strobe_r);
 
     account_kill_written = account_kill_view;
     if (write_select.account_kill_low) begin
-      account_kill_written[0+:CSR_DATA_W] = w_data_r;
+      account_kill_written[0+:CSR_DATA_W] =
+          merge_bytes(account_kill_view[0+:CSR_DATA_W], w_data_r, w_strobe_r);
     end else begin
-      account_kill_written[CSR_DATA_W+:CSR_DATA_W] = w_data_r;
+      account_kill_written[CSR_DATA_W+:CSR_DATA_W] =
+          merge_bytes(account_kill_view[CSR_DATA_W+:CSR_DATA_W], w_data_r, w_strobe_r);
+    end
+
+    // Staged records, one word merged at a time
+    inst_words_written = inst_to_words(inst_data_r);
+    for (int word = 0; word < INST_DATA_WORDS; word++) begin
+      if (block_word(aw_addr_r, CSR_INST_DATA0) == WORD_INDEX_W'(word)) begin
+        inst_words_written[word] = merge_bytes(inst_words_written[word], w_data_r, w_strobe_r);
+      end
+    end
+
+    acct_words_written = acct_to_words(acct_data_r);
+    for (int word = 0; word < ACCT_DATA_WORDS; word++) begin
+      if (block_word(aw_addr_r, CSR_ACCT_DATA0) == WORD_INDEX_W'(word)) begin
+        acct_words_written[word] = merge_bytes(acct_words_written[word], w_data_r, w_strobe_r);
+      end
+    end
+
+    // A debug read that completes in the cycle of a data write loads first,
+    // so the written bytes win.
+    ledger_data_loaded   = i_ledger_debug_done ? i_ledger_debug_entry : ledger_data_r;
+    ledger_words_written = ledger_to_words(ledger_data_loaded);
+    for (int word = 0; word < LEDGER_DATA_WORDS; word++) begin
+      if (block_word(aw_addr_r, CSR_LEDGER_DATA0) == WORD_INDEX_W'(word)) begin
+        ledger_words_written[word] = merge_bytes(ledger_words_written[word], w_data_r, w_strobe_r);
+      end
     end
   end
 
@@ -474,17 +520,17 @@ module prg_csr
       end
 
       if (write_enable) begin
-        if (write_select.control) begin
+        if (write_select.control && w_strobe_r[CONTROL_KILL/8]) begin
           kill_r <= w_data_r[CONTROL_KILL];
         end
         if (write_select.account_kill_low || write_select.account_kill_high) begin
           account_kill_r <= account_kill_written[ACCOUNTS-1:0];
         end
         if (write_select.window_length) begin
-          window_length_r <= w_data_r;
+          window_length_r <= window_length_written;
         end
         if (write_select.global_rate) begin
-          global_rate_r <= w_data_r;
+          global_rate_r <= global_rate_written;
         end
         if (write_select.inst_data) begin
           inst_data_r <= words_to_inst(inst_words_written);
@@ -493,21 +539,19 @@ module prg_csr
           acct_data_r <= words_to_acct(acct_words_written);
         end
         if (write_select.ref_price) begin
-          ref_data_r.price <= w_data_r;
+          ref_data_r.price <= ref_price_written;
         end
-        if (write_select.ref_flags) begin
+        if (write_select.ref_flags && w_strobe_r[REF_FLAG_VALID/8]) begin
           ref_data_r.valid <= w_data_r[REF_FLAG_VALID];
-          ref_data_r.halt  <= w_data_r[REF_FLAG_HALT];
+        end
+        if (write_select.ref_flags && w_strobe_r[REF_FLAG_HALT/8]) begin
+          ref_data_r.halt <= w_data_r[REF_FLAG_HALT];
         end
         if (write_select.ledger_key) begin
-          ledger_key_r <= '{
-              reserved: '0,
-              account: w_data_r[INSTRUMENT_FIELD_W+:ACCOUNT_FIELD_W],
-              instrument: w_data_r[INSTRUMENT_FIELD_W-1:0]
-          };
+          ledger_key_r <= ledger_key_written;
         end
         if (write_select.oot_set) begin
-          oot_set_r <= w_data_r;
+          oot_set_r <= oot_set_written;
         end
       end
     end
@@ -801,10 +845,14 @@ module prg_csr
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [6:0] command_pulses;
+  logic write_command;
 
   assign command_pulses = {
     inst_write_r, acct_write_r, ref_write_r, commit_r, ledger_read_r, ledger_restore_r, oot_read_r
   };
+  assign write_command = write_select.inst_write || write_select.acct_write
+      || write_select.ref_write || write_select.commit || write_select.counter_clear
+      || write_select.ledger_read || write_select.ledger_write || write_select.oot_read;
 
   quiet_in_reset :
   assert property (@(posedge i_clk)
@@ -855,6 +903,27 @@ module prg_csr
       command_pulses != '0 |-> o_csr_bvalid && o_csr_bresp == RESP_OKAY && !$past(
       bvalid_r
   ));
+
+  partial_strobe_command_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      perform && write_command && w_strobe_r != '1 |=> o_csr_bvalid
+      && o_csr_bresp == RESP_SLVERR);
+
+  no_command_after_partial_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) command_pulses != '0 |-> $past(
+      w_strobe_r
+  ) == '1);
+
+  no_clear_on_partial_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_clear |-> w_strobe_r == '1);
+
+  for (genvar lane = 0; lane < STROBE_W; lane++) begin : gen_lane_checks
+    unstrobed_lane_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        perform && write_select.window_length && !w_strobe_r[lane] |=> $stable(
+        window_length_r[lane*8+:8]
+    ));
+  end
 
   no_command_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) command_pulses != '0 |-> i_init_done);

@@ -60,9 +60,21 @@
 #define PRG_REJECTED_CODE_OFFSET(code) (PRG_REJECTED_OFFSET + 4u * (unsigned)(code))
 #define PRG_REPORTS_TYPE_OFFSET(type)  (PRG_REPORTS_OFFSET + 4u * (unsigned)(type))
 
-#define PRG_ID_VALUE                 0x50524701u
+#define PRG_ID_VALUE                 0x50524710u
 #define PRG_WINDOW_LENGTH_RESET      36000u
 #define PRG_COUNTER_MAX              0xFFFFFFFFu
+
+/* ID */
+#define PRG_ID_MINOR_SHIFT                 0u
+#define PRG_ID_MINOR_MASK                  0x0000000Fu
+#define PRG_ID_MAJOR_SHIFT                 4u
+#define PRG_ID_MAJOR_MASK                  0x000000F0u
+#define PRG_ID_MAGIC_SHIFT                 8u
+#define PRG_ID_MAGIC_MASK                  0xFFFFFF00u
+#define PRG_ID_MAGIC                       0x505247u
+
+/* Command registers take 32-bit stores only; a narrower store answers SLVERR */
+#define PRG_COMMAND_WSTRB                  0xFu
 
 /* CONFIG */
 #define PRG_CONFIG_ACCOUNTS_LOG2_SHIFT     0u
