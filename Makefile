@@ -17,12 +17,16 @@ include dv/mutants/mutants.mk
 include formal/formal.mk
 
 # LINT
-lint: lint-rtl lint-macros
+lint: lint-rtl lint-macros lint-params
 
 lint-rtl:
 	verilator --lint-only -Wall -Irtl -f rtl/prg.f --top-module prg_top $(PARAMS)
 	slang --quiet --top prg_top -f rtl/prg.f -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS)
 	for file in $(RTL_FILES) $(wildcard dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
+
+.PHONY: lint-params
+lint-params:
+	dv/lint/param_check.sh
 
 # ELABORATION
 elab:

@@ -60,6 +60,22 @@ module prg_top
   localparam int unsigned SETS = OPEN_ORDERS / OOT_WAYS;
   localparam int unsigned SET_W = $clog2(SETS);
 
+  // PARAMETER CHECKS
+  function automatic bit size_allowed(input int unsigned value, input int unsigned low,
+                                      input int unsigned high);
+    return value >= low && value <= high && (value & (value - 1)) == 0;
+  endfunction
+
+  if (!size_allowed(ACCOUNTS, 4, MAX_ACCOUNTS)) begin : gen_bad_accounts
+    $fatal(1, "ACCOUNTS is %0d but must be a power of two from 4 to 64", ACCOUNTS);
+  end
+  if (!size_allowed(INSTRUMENTS, 256, 4096)) begin : gen_bad_instruments
+    $fatal(1, "INSTRUMENTS is %0d but must be a power of two from 256 to 4096", INSTRUMENTS);
+  end
+  if (!size_allowed(OPEN_ORDERS, 512, 8192)) begin : gen_bad_open_orders
+    $fatal(1, "OPEN_ORDERS is %0d but must be a power of two from 512 to 8192", OPEN_ORDERS);
+  end
+
   // PIPELINE CONTROL
   logic advance;
   logic init_done;

@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+set -u
+
+cd "$(dirname "$0")/../.."
+export TMPDIR=${TMPDIR:-/tmp}
+failures=0
+
+for tool in verilator slang yosys; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "FAIL: $tool is not on PATH"
+    failures=$((failures + 1))
+  fi
+done
+[ "$failures" -eq 0 ] || exit 1
+
+# Each tool elaborates prg_top with one override, or none for the default build.
+# Yosys runs without -q because -q also hides the diagnostics of read_slang.
+elaborate() {
+  local tool=$1 override=$2
+  case $tool in
+    verilator)
+      verilator --lint-only -Wall -Irtl -f rtl/prg.f --top-module prg_top ${override:+-G$override}
+      ;;
+    slang)
+      slang --quiet --top prg_top -f rtl/prg.f ${override:+-G $override}
+      ;;
+    yosys)
+      yosys -p "read_slang -D SYNTHESIS -f rtl/prg.f --top prg_top ${override:+-G $override}"
+      ;;
+  esac
+}
+
+# DEFAULT BUILD
+for tool in verilator slang yosys; do
+  if output=$(elaborate "$tool" "" 2>&1); then
+    echo "PASS: $tool accepts the default build"
+  else
+    echo "FAIL: $tool rejects the default build"
+    echo "$output" | grep -iE "error|fatal" | head -20
+    failures=$((failures + 1))
+  fi
+done
+
+# BAD SIZES
+cases=(
+  "ACCOUNTS=3|ACCOUNTS is 3 but must be a power of two from 4 to 64"
+  "ACCOUNTS=128|ACCOUNTS is 128 but must be a power of two from 4 to 64"
+  "INSTRUMENTS=8192|INSTRUMENTS is 8192 but must be a power of two from 256 to 4096"
+  "OPEN_ORDERS=1000|OPEN_ORDERS is 1000 but must be a power of two from 512 to 8192"
+)
+for entry in "${cases[@]}"; do
+  override=${entry%%|*}
+  message=${entry#*|}
+  for tool in verilator slang yosys; do
+    if output=$(elaborate "$tool" "$override" 2>&1); then
+      echo "FAIL: $tool accepts $override"
+      failures=$((failures + 1))
+    elif ! grep -qF "$message" <<<"$output"; then
+      echo "FAIL: $tool rejects $override without the expected message"
+      echo "$output" | grep -iE "error|fatal" | head -20
+      failures=$((failures + 1))
+    else
+      echo "PASS: $tool rejects $override"
+    fi
+  done
+done
+
+if [ "$failures" -ne 0 ]; then
+  echo "$failures parameter check(s) failed"
+  exit 1
+fi
