@@ -562,18 +562,19 @@ Registers
 
 All registers are 32 bits at 4-byte aligned addresses. A write to a
 read-write register changes only the bytes whose WSTRB bit is set, and the
-other bytes keep their value. A write to a command register must have all four
-WSTRB bits set. Any other strobe pattern answers SLVERR and does nothing. A
-write takes effect in the cycle in
-which BVALID is first asserted for it: register fields hold the new value from
-that cycle, and commands are performed in that cycle, so a table write is
-visible to reads from the next cycle and COMMIT changes the bank for orders
-whose first beat is accepted from the next cycle. Unmapped and unaligned
+other bytes keep their value. A write to a read-write register with no WSTRB
+bit set answers OKAY and changes nothing. The write-only registers are the
+commands, and a command must be written with all four WSTRB bits set. Any other
+strobe pattern answers SLVERR and does nothing. A write takes effect in the
+cycle in which BVALID is first asserted for it: register fields hold the new
+value from that cycle, and commands are performed in that cycle, so a table
+write is visible to reads from the next cycle and COMMIT changes the bank for
+orders whose first beat is accepted from the next cycle. Unmapped and unaligned
 addresses answer SLVERR, reads with zero data. A write to a read-only register
-answers OKAY and has no effect whatever its strobes, and a read of a write-only register returns
-zero with OKAY. Bits outside the defined fields of STATUS, CONFIG, the counters
-and the data registers read as zero. The port never stalls a transfer because
-of traffic or a busy table.
+answers OKAY and has no effect whatever its strobes, and a read of a write-only
+register returns zero with OKAY. Bits outside the defined fields of STATUS,
+CONFIG, the counters and the data registers read as zero. The port never stalls
+a transfer because of traffic or a busy table.
 
 .. list-table::
    :header-rows: 1
@@ -760,16 +761,22 @@ conditions below are looked at.
      - initialisation is not done, CONTROL.KILL is clear, the key is out of
        range, a ledger debug read is still running, or an order or report is
        between its slot and its commit
+   * - COUNTER_CLEAR
+     - its WSTRB is not 0xF
 
 Debug reads and restore
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A debug read takes the table's read port in a cycle the pipeline leaves free,
 then sets its DEBUG_STATUS bit and loads its data registers. Starting a read
-clears its bit. It completes
-within 16 cycles while the gate is out of reset. Its data may lag the commit
-sequence by up to four slots, because it reads the table without forwarding.
-A way that holds no live order reads as zero in every field.
+clears its bit. It completes within 16 cycles while the gate is out of reset.
+Its data may lag the commit sequence by up to four slots, because it reads the
+table without forwarding. A way that holds no live order reads as zero in every
+field.
+
+When a ledger debug read loads LEDGER_DATA in the cycle in which a write to
+LEDGER_DATA takes effect, the strobed bytes of the written word take the
+written value and every other byte takes the loaded value.
 
 LEDGER_WRITE writes position, open buy, open sell and the saturation flag of one
 entry. Every event whose slot is taken in the cycle before BVALID or later sees
