@@ -1,7 +1,7 @@
 """Transaction model of the gate, stepped once per clock cycle from what the port monitor saw."""
 
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from typing import NamedTuple, Optional
 
 from .records import (
@@ -104,10 +104,39 @@ class OotEntry:
     acked: bool = False
     install_slot: int = 0
 
+    def view(self):
+        """The fields the table stores, so two ways compare as the hardware would see them."""
+        return (self.token, self.account, self.instrument, self.side, self.leaves, self.filled, self.acked)
+
     def words(self):
         head = 1 << 31 | int(self.acked) << 30 | int(self.side == SIDE_SELL) << 29
         head |= (self.account & 0xFF) << 16 | self.token
         return [head, self.instrument, self.leaves & MASK32, self.filled & MASK32]
+
+
+REPORT_KINDS = {
+    ReportType.ACK: "ack",
+    ReportType.PARTIAL_FILL: "partial_fill",
+    ReportType.FILL: "fill",
+    ReportType.CANCEL: "cancel",
+    ReportType.REJECT: "reject",
+}
+
+
+class CommitRecord(NamedTuple):
+    """What one slot's commit did to the ledger and the open-order table, as the model applied it."""
+
+    slot: int  # ready-cycle index of the commit
+    cycle: int
+    oot_read_cycle: int
+    ledger_read_cycle: int
+    kind: str  # order_pass, order_reject, ack, partial_fill, fill, cancel, reject or unknown
+    key: Optional[tuple]
+    set: int
+    reason: Optional[int]
+    ledger: Optional[LedgerEntry]  # None when the commit leaves the entry unchanged
+    oot: Optional[list]  # four ways, None for a free way; None when the row is unchanged
+    event: object  # the Order or Report that committed
 
 
 @dataclass
@@ -316,6 +345,7 @@ class GateModel:
         self.order_seq = 0
         self.report_seq = 0
         self.listeners = []
+        self.commit_hooks = []
         self._reset_state()
 
     # STATE
@@ -375,6 +405,7 @@ class GateModel:
         self.slot_claim = None
         self.inflight = {}
         self.commit_cycles = deque(maxlen=64)
+        self.ready_cycle_log = deque(maxlen=COMMIT_DELAY + 1)  # (ready index, clock cycle)
         self.waiting = deque()
         self.report_beats = []
         self.prev_kill = 0
@@ -791,15 +822,69 @@ class GateModel:
         self._emit("slot", event)
 
     def _commit(self, index):
+        self.ready_cycle_log.append((index, self.cycle))
         event = self.inflight.pop(index, None)
         if event is None:
             return
         self.commit_cycles.append(self.cycle)
+        key, ledger_before, ways_before = self._commit_snapshot(event)
         if isinstance(event, Order):
             self._commit_order(event)
         else:
             self._commit_report(event)
+        if self.commit_hooks:
+            record = self._commit_record(index, event, key, ledger_before, ways_before)
+            for hook in self.commit_hooks:
+                hook(record)
         self._emit("commit", event)
+
+    def _commit_snapshot(self, event):
+        """Key of the event and copies of its ledger entry and set, taken before the commit."""
+        token = event.fields.token
+        if isinstance(event, Order):
+            key = (event.fields.account, event.fields.instrument)
+        else:
+            way = self.live_entry(token)
+            key = None if way is None else (way.account, way.instrument)
+        ledger = None if key is None else self.ledger_entry(*key)
+        ways = [None if way is None else way.view() for way in self.oot[token % self.sets]]
+        return key, ledger, ways
+
+    def _commit_record(self, index, event, key, ledger_before, ways_before):
+        token = event.fields.token
+        index_set = token % self.sets
+        cycles = dict(self.ready_cycle_log)
+        slot = index - COMMIT_DELAY
+        if isinstance(event, Order):
+            kind = "order_pass" if event.code == 0 else "order_reject"
+            reason = event.code
+        else:
+            kind = "unknown" if event.unknown else REPORT_KINDS[ReportType(event.fields.kind)]
+            reason = None
+            if event.unknown:
+                key = None
+        ledger = None
+        if key is not None:
+            after = self.ledger_entry(*key)
+            if after != ledger_before:
+                ledger = after
+        oot = None
+        ways = self.oot[index_set]
+        if [None if way is None else way.view() for way in ways] != ways_before:
+            oot = [None if way is None else replace(way) for way in ways]
+        return CommitRecord(
+            slot=index,
+            cycle=self.cycle,
+            oot_read_cycle=cycles.get(slot + 1),
+            ledger_read_cycle=cycles.get(slot + 2),
+            kind=kind,
+            key=key,
+            set=index_set,
+            reason=reason,
+            ledger=ledger,
+            oot=oot,
+            event=event,
+        )
 
     def _commit_order(self, order):
         f = order.fields

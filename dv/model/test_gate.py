@@ -299,6 +299,37 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(m.counter(Reg.REPORTS0 + 4 * ReportType.PARTIAL_FILL), 2)
         self.assertIsNone(m.live_entry(1))
 
+    def test_commit_records(self):
+        b = self.b
+        b.configure()
+        records = []
+        b.model.commit_hooks.append(records.append)
+        b.order(**base(token=1, quantity=10))
+        b.order(**base(token=1, quantity=10))  # duplicate
+        b.order(**base(token=2, quantity=5, beats=3))  # framing, no slot
+        b.drain()
+        b.report(ReportType.ACK, 1)
+        b.report(ReportType.ACK, 1)  # already acked, nothing changes
+        b.report(ReportType.PARTIAL_FILL, 1, 4)
+        b.report(ReportType.CANCEL, 1)
+        b.report(ReportType.FILL, 1, 3)  # token closed
+        b.drain()
+        kinds = [r.kind for r in records]
+        self.assertEqual(kinds, ["order_pass", "order_reject", "ack", "ack", "partial_fill", "cancel", "unknown"])
+        self.assertEqual([r.reason for r in records[:2]], [0, int(Reason.DUPLICATE_TOKEN)])
+        self.assertTrue(all(r.set == 1 for r in records))
+        self.assertEqual([r.key for r in records], [(1, 7)] * 6 + [None])
+        self.assertEqual([r.ledger is None for r in records], [False, True, True, True, False, False, True])
+        self.assertEqual([r.oot is None for r in records], [False, True, False, True, False, False, True])
+        self.assertEqual((records[0].ledger.open_buy, records[4].ledger.position, records[4].ledger.open_buy), (10, 4, 6))
+        self.assertEqual((records[4].oot[0].leaves, records[4].oot[0].filled), (6, 4))
+        self.assertEqual(records[5].oot, [None] * 4)
+        self.assertEqual([r.oot_read_cycle for r in records[:2]], [r.event.stage4_cycle for r in records[:2]])
+        for r in records:
+            self.assertEqual(r.slot, r.event.slot + 4)
+            self.assertLess(r.oot_read_cycle, r.ledger_read_cycle)
+            self.assertLess(r.ledger_read_cycle, r.cycle)
+
     def test_report_inside_unknown_window(self):
         b = self.b
         b.configure()
