@@ -63,6 +63,7 @@ BUILD_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-O3",
+    str(DV / "tb" / "observe.vlt"),
 ]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"

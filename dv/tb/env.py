@@ -21,6 +21,7 @@ from cocotbext.axi import (
 )
 
 from model.gate import AcctLimits, Cycle, GateModel, InstLimits
+from tb.commits import CommitMonitor, gate_level
 from model.records import (
     ACCT_DATA_WORDS,
     BEAT_BYTES,
@@ -140,6 +141,8 @@ class Monitor:
             if not s.rst_n or self.env.csr_outstanding or self.aw or self.w or self.prev_b or self.prev_r:
                 self._sample_csr(s)
             model.step(s)
+            if self.env.commits is not None:
+                self.env.commits.sample(s.rst_n)
             self.env.ready_log.append((model.cycle, model.ready_index))
             for hook in self.env.cycle_hooks:
                 hook(model.cycle)
@@ -272,6 +275,11 @@ class Env:
         # The register master is not tied to reset, so a test can start an access in the first cycle after it.
         self.csr = AxiLiteMaster(AxiLiteBus(write_bus, read_bus), dut.i_clk)
 
+        self.commits = None
+        if gate_level():
+            self.log.info("per-event compare of the ledger and open-order writes is off in a gate-level run")
+        else:
+            self.commits = CommitMonitor(dut, self)
         self.monitor = Monitor(dut, self.model, self)
         cocotb.start_soon(self.monitor.run())
 
@@ -624,6 +632,8 @@ class Env:
         expected = [beats_to_bytes([reject_beat(order.beat0, order.code)]) for order in self.rejected]
         if records != expected:
             model.error(f"reject sink holds {len(records)} records against {len(expected)} rejected, or bytes differ")
+        if self.commits is not None:
+            self.results["commit_compares"] = self.commits.finish()
         summary = model.stats.summary()
         self.log.info("statistics:\n%s", summary)
         self._write_stats()
