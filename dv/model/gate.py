@@ -134,8 +134,8 @@ class CommitRecord(NamedTuple):
     key: Optional[tuple]
     set: int
     reason: Optional[int]
-    ledger: Optional[LedgerEntry]  # None when the commit leaves the entry unchanged
-    oot: Optional[list]  # four ways, None for a free way; None when the row is unchanged
+    ledger: Optional[LedgerEntry]  # None when the commit does not write the ledger
+    oot: Optional[list]  # four ways, None for a free way; None when the commit does not write the row
     event: object  # the Order or Report that committed
 
 
@@ -827,30 +827,27 @@ class GateModel:
         if event is None:
             return
         self.commit_cycles.append(self.cycle)
-        key, ledger_before, ways_before = self._commit_snapshot(event)
+        key = self._commit_key(event)
         if isinstance(event, Order):
             self._commit_order(event)
         else:
             self._commit_report(event)
         if self.commit_hooks:
-            record = self._commit_record(index, event, key, ledger_before, ways_before)
+            record = self._commit_record(index, event, key)
             for hook in self.commit_hooks:
                 hook(record)
         self._emit("commit", event)
 
-    def _commit_snapshot(self, event):
-        """Key of the event and copies of its ledger entry and set, taken before the commit."""
-        token = event.fields.token
+    def _commit_key(self, event):
+        """Ledger key of the event, looked up before the commit because a closing report frees its way."""
         if isinstance(event, Order):
-            key = (event.fields.account, event.fields.instrument)
-        else:
-            way = self.live_entry(token)
-            key = None if way is None else (way.account, way.instrument)
-        ledger = None if key is None else self.ledger_entry(*key)
-        ways = [None if way is None else way.view() for way in self.oot[token % self.sets]]
-        return key, ledger, ways
+            return (event.fields.account, event.fields.instrument)
+        way = self.live_entry(event.fields.token)
+        return None if way is None else (way.account, way.instrument)
 
-    def _commit_record(self, index, event, key, ledger_before, ways_before):
+    def _commit_record(self, index, event, key):
+        """Which tables the commit writes follows the state-change table of the specification, not whether
+        the stored value differs, so a second ack rewrites its row."""
         token = event.fields.token
         index_set = token % self.sets
         cycles = dict(self.ready_cycle_log)
@@ -858,20 +855,16 @@ class GateModel:
         if isinstance(event, Order):
             kind = "order_pass" if event.code == 0 else "order_reject"
             reason = event.code
+            writes_ledger = writes_oot = event.code == 0
         else:
             kind = "unknown" if event.unknown else REPORT_KINDS[ReportType(event.fields.kind)]
             reason = None
+            writes_oot = not event.unknown
+            writes_ledger = writes_oot and event.fields.kind != ReportType.ACK
             if event.unknown:
                 key = None
-        ledger = None
-        if key is not None:
-            after = self.ledger_entry(*key)
-            if after != ledger_before:
-                ledger = after
-        oot = None
-        ways = self.oot[index_set]
-        if [None if way is None else way.view() for way in ways] != ways_before:
-            oot = [None if way is None else replace(way) for way in ways]
+        ledger = self.ledger_entry(*key) if writes_ledger else None
+        oot = [None if way is None else replace(way) for way in self.oot[index_set]] if writes_oot else None
         return CommitRecord(
             slot=index,
             cycle=self.cycle,

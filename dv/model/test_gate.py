@@ -309,7 +309,7 @@ class ModelTests(unittest.TestCase):
         b.order(**base(token=2, quantity=5, beats=3))  # framing, no slot
         b.drain()
         b.report(ReportType.ACK, 1)
-        b.report(ReportType.ACK, 1)  # already acked, nothing changes
+        b.report(ReportType.ACK, 1)  # already acked, rewrites the row
         b.report(ReportType.PARTIAL_FILL, 1, 4)
         b.report(ReportType.CANCEL, 1)
         b.report(ReportType.FILL, 1, 3)  # token closed
@@ -320,7 +320,7 @@ class ModelTests(unittest.TestCase):
         self.assertTrue(all(r.set == 1 for r in records))
         self.assertEqual([r.key for r in records], [(1, 7)] * 6 + [None])
         self.assertEqual([r.ledger is None for r in records], [False, True, True, True, False, False, True])
-        self.assertEqual([r.oot is None for r in records], [False, True, False, True, False, False, True])
+        self.assertEqual([r.oot is None for r in records], [False, True, False, False, False, False, True])
         self.assertEqual((records[0].ledger.open_buy, records[4].ledger.position, records[4].ledger.open_buy), (10, 4, 6))
         self.assertEqual((records[4].oot[0].leaves, records[4].oot[0].filled), (6, 4))
         self.assertEqual(records[5].oot, [None] * 4)
