@@ -55,6 +55,46 @@ its quantity. Pause generators can hold the tready of either output stream
 low, and BREADY and RREADY of the register port too. The monitor counts the
 cycles in which a write or read response waited.
 
+Per-event commit compare
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A quiet-point read misses a wrong entry that a later event overwrites, so every
+top-level test also compares each commit with the model as it happens.
+dv/tb/commits.py watches the signals listed under Observation points in the
+design notes, and dv/tb/observe.vlt keeps them readable in the Verilator
+build. The configuration names modules, so the write ports of the reference
+table are readable too. Right after the model applies a slot's commit it passes a
+commit record to its commit hooks. The record holds the kind, ledger key, set,
+reason, and the ledger entry and open-order row that the commit writes.
+
+In every cycle out of reset the monitor checks the following:
+
+- When ``advance`` is high and ``event_s7`` holds an order or a report, the
+  model committed the same event in that cycle (kind and token, and also
+  account, instrument, side and quantity for an order, type for a report and
+  quantity for a fill). A commit on one side only is an error.
+- In the next clock cycle the ledger write flag is high exactly when the record
+  holds a ledger entry, and then the index and the whole entry equal the
+  model's. The open-order write flag is high exactly when the record holds a
+  row, and then the set index and all four ways equal the model's, decoded with
+  the way packing of the design notes. Only the valid bit of a free way is
+  compared.
+- A write flag that is high with no commit in the cycle before is an error.
+
+Which tables a commit writes follows the state-change table of the interface
+specification. A passing order and a known partial fill, fill, cancel or reject
+write both tables, a known ack writes only its row, and a rejected order or an
+unknown report writes nothing. A repeated ack therefore rewrites an unchanged
+row.
+
+Cycles in reset are not compared, and a commit whose write cycle falls in
+reset is counted as discarded. Each test logs at its end the number of ledger
+and open-order compares, the writes among them and the discarded commits. A
+test fails when the model committed events and the monitor made no compare, or
+when a commit is neither compared nor discarded. A gate-level run
+(PRG_GATE_LEVEL=1) has no internal signals, so the monitor is not started there
+and the environment logs one line saying that the compare is off.
+
 Assertions
 ~~~~~~~~~~
 
@@ -699,10 +739,8 @@ reset counts as hit.
 What is not checked
 -------------------
 
-- The top-level tests compare ledger and open-order state with the model only
-  at quiet points, through debug reads. Comparison after each event is done
-  by the unit benches, and at the top level a wrong state shows only through
-  a later verdict.
+- Bucket levels have no observation point, so at the top level a wrong level
+  shows only through a later verdict.
 - The max set is not part of any make target, and only the smoke and
   throughput tests run on it.
 - The macro tiles are run only by the smoke test at two sizes, and their

@@ -84,7 +84,13 @@ class CommitMonitor:
         self.discarded = 0
         self.unpaired = 0
         self.unchecked = 0
+        self.model_commits = 0
         self.model.commit_hooks.append(self.records.append)
+        self.model.listeners.append(self._on_model_event)
+
+    def _on_model_event(self, kind, item, cycle):
+        if kind == "commit":
+            self.model_commits += 1
 
     # PER CYCLE
 
@@ -278,8 +284,10 @@ class CommitMonitor:
             self.discarded,
             self.unchecked,
         )
-        if self.commits and not (self.ledger_compares and self.oot_compares):
-            self.model.error(f"commit monitor: {self.commits} commits but no per-event compare was made")
+        if self.model_commits and not (self.ledger_compares and self.oot_compares):
+            self.model.error(f"commit monitor: {self.model_commits} commits but no per-event compare was made")
+        if self.commits != self.model_commits:
+            self.model.error(f"commit monitor: {self.commits} commit records for {self.model_commits} model commits")
         accounted = self.ledger_compares + self.discarded + self.unpaired + self.unchecked
         if accounted != self.commits:
             self.model.error(f"commit monitor: {self.commits} commits, but {self.ledger_compares} compared, "
