@@ -63,9 +63,9 @@ top-level test also compares each commit with the model as it happens.
 dv/tb/commits.py watches the signals listed under Observation points in the
 design notes, and dv/tb/observe.vlt keeps them readable in the Verilator
 build. The configuration names modules, so the write ports of the reference
-table are readable too. Right after the model applies a slot's commit it passes a
-commit record to its commit hooks. The record holds the kind, ledger key, set,
-reason, and the ledger entry and open-order row that the commit writes.
+table are readable too. Right after the model applies a slot's commit it passes
+a commit record to its commit hooks. The record holds the kind, ledger key,
+set, reason, and the ledger entry and open-order row that the commit writes.
 
 In every cycle out of reset the monitor checks the following:
 
@@ -94,6 +94,87 @@ test fails when the model committed events and the monitor made no compare, or
 when a commit is neither compared nor discarded. A gate-level run
 (PRG_GATE_LEVEL=1) has no internal signals, so the monitor is not started there
 and the environment logs one line saying that the compare is off.
+
+In the latest run of dv/run.py over the five default sets all 61 test runs
+passed with the compare in place. The table gives the commits compared on the
+small and default sets, summed over each module's tests. Each commit is one
+ledger compare and one open-order compare, so the two counts are equal, and
+the write columns count the compares in which a write was expected and seen.
+test_corners, test_stateful and test_reset run on the small set only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Set
+     - Commits compared
+     - Ledger writes
+     - Open-order writes
+   * - test_corners
+     - small
+     - 524
+     - 319
+     - 347
+   * - test_random
+     - small
+     - 4430
+     - 2132
+     - 2444
+   * - test_random
+     - default
+     - 4414
+     - 2135
+     - 2423
+   * - test_registers
+     - small
+     - 866
+     - 717
+     - 780
+   * - test_registers
+     - default
+     - 1442
+     - 1291
+     - 1353
+   * - test_reset
+     - small
+     - 196 (2 discarded)
+     - 98
+     - 103
+   * - test_review
+     - small
+     - 112
+     - 57
+     - 81
+   * - test_review
+     - default
+     - 112
+     - 57
+     - 81
+   * - test_smoke
+     - small
+     - 14
+     - 6
+     - 7
+   * - test_smoke
+     - default
+     - 14
+     - 6
+     - 7
+   * - test_stateful
+     - small
+     - 930
+     - 186
+     - 203
+   * - test_throughput
+     - small
+     - 3002
+     - 2257
+     - 2573
+   * - test_throughput
+     - default
+     - 3002
+     - 2655
+     - 2997
 
 Assertions
 ~~~~~~~~~~
