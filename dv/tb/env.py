@@ -21,7 +21,6 @@ from cocotbext.axi import (
 )
 
 from model.gate import AcctLimits, Cycle, GateModel, InstLimits
-from tb.commits import CommitMonitor, gate_level
 from model.records import (
     ACCT_DATA_WORDS,
     BEAT_BYTES,
@@ -40,6 +39,7 @@ from model.records import (
     beats_to_bytes,
     reject_beat,
 )
+from tb.commits import CommitMonitor, gate_level
 
 CLOCK_NS = 4
 ERROR_LOG_LIMIT = 40
