@@ -199,8 +199,11 @@ their names and meaning.
 
 A slot commits in a cycle in which ``advance`` is high and ``event_s7`` holds
 an order or a report. Both tables write a commit in the next clock cycle,
-whether or not that cycle is a ready cycle, and a commit that changes nothing
-in a table leaves that table's write flag low. The write flags are low while
+whether or not that cycle is a ready cycle. The ledger is written by a
+passing order and by a known partial fill, fill, cancel or reject. The
+open-order table is written by a passing order and by every known report, an
+ack of a way that is already acked included, even where the row is unchanged.
+A rejected order and an unknown report write neither table. The write flags are low while
 an initialisation sweep or a restore writes the table, so the RAM ports carry
 a commit exactly when the flag is high.
 
