@@ -3,7 +3,7 @@
 # so a failed, undecided or timed-out proof stops make.
 FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 # The longest come first so that two parallel jobs finish close together.
-FORMAL_PROOFS := prg_oot/ownership prg_oot/token prg_ingress/orders prg_ingress/reports \
+FORMAL_PROOFS := prg_oot/ownership prg_oot/token prg_ledger/entry prg_ledger/cover prg_ingress/orders prg_ingress/reports \
 	prg_ingress/slots prg_ingress/cover prg_oot/cover prg_egress/prove prg_egress/cover \
 	prg_fifo/depth3 prg_fifo/depth4 prg_fifo/cover
 
@@ -22,7 +22,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof_rule,$(proof))))
 # VERILATOR RUNS
 # Each harness runs its concurrent assertions under random traffic on a fixed seed. The RAM
 # wrapper is the RTL one here, so its undefined read data is randomised.
-FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot
+FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot prg_ledger
 FORMAL_VERILATOR := verilator --binary --assert --timing -Wall --x-assign unique --x-initial unique \
 	-j 1 formal/waivers.vlt
 FORMAL_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
@@ -32,6 +32,7 @@ formal_sim_unit_prg_fifo4 := prg_fifo
 formal_sim_unit_prg_egress := prg_egress
 formal_sim_unit_prg_ingress := prg_ingress
 formal_sim_unit_prg_oot := prg_oot
+formal_sim_unit_prg_ledger := prg_ledger
 
 formal_sim_flags_prg_fifo3 := -GDEPTH=3
 formal_sim_flags_prg_fifo4 := -GDEPTH=4
@@ -41,6 +42,7 @@ formal_sim_rtl_prg_fifo4 := rtl/prg_fifo.sv
 formal_sim_rtl_prg_egress := rtl/prg_pkg.sv rtl/prg_egress.sv
 formal_sim_rtl_prg_ingress := rtl/prg_pkg.sv rtl/prg_fifo.sv rtl/prg_ingress.sv
 formal_sim_rtl_prg_oot := rtl/prg_pkg.sv rtl/prg_ram_1r1w.sv rtl/prg_oot.sv
+formal_sim_rtl_prg_ledger := rtl/prg_pkg.sv rtl/prg_ram_1r1w.sv rtl/prg_ledger.sv
 
 define formal_sim_rule
 formal-sim-$(1):

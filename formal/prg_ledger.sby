@@ -1,0 +1,26 @@
+[tasks]
+entry
+cover
+
+[options]
+entry: mode prove
+entry: depth 6
+cover: mode cover
+cover: depth 24
+timeout 300
+
+[engines]
+entry: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS prg_pkg.sv prg_ram_1r1w.sv prg_ledger.sv prg_ledger_formal.sv --top prg_ledger_formal
+prep -top prg_ledger_formal
+memory_map
+opt_clean
+
+[files]
+../rtl/prg_pkg.sv
+model/prg_ram_1r1w.sv
+../rtl/prg_ledger.sv
+prg_ledger_formal.sv
