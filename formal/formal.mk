@@ -3,8 +3,8 @@
 # so a failed, undecided or timed-out proof stops make.
 FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 # The longest come first so that two parallel jobs finish close together.
-FORMAL_PROOFS := prg_oot/ownership prg_oot/token prg_ledger/entry prg_ledger/cover prg_ingress/orders prg_ingress/reports \
-	prg_ingress/slots prg_ingress/cover prg_oot/cover prg_egress/prove prg_egress/cover \
+FORMAL_PROOFS := prg_oot/prove prg_ledger/prove prg_oot/cover prg_ledger/cover prg_ingress/orders prg_ingress/reports \
+	prg_ingress/slots prg_ingress/cover prg_egress/prove prg_egress/cover \
 	prg_fifo/depth3 prg_fifo/depth4 prg_fifo/cover
 
 # Recipe variables are escaped so that they are read when the recipe runs.

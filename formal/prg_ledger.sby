@@ -1,16 +1,16 @@
 [tasks]
-entry
+prove
 cover
 
 [options]
-entry: mode prove
-entry: depth 6
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 24
 timeout 300
 
 [engines]
-entry: smtbmc yices
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

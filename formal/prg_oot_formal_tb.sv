@@ -12,6 +12,8 @@ module prg_oot_formal_tb
   localparam int unsigned AMOUNT_BITS = 3;
   localparam int unsigned RESET_ODDS = 3000;  // one reset in this many cycles
   localparam int unsigned MIN_HITS = 100;
+  // The stream beat counts leave a free slot among a few, and debug reads wait for one.
+  localparam int unsigned MAX_BUSY_SLOTS = 3;
 
   logic                      clk;
   logic                      rst_n;
@@ -19,6 +21,9 @@ module prg_oot_formal_tb
   event_t                    slot;
   logic                      s7_pass;
   logic        [TOKEN_W-1:0] token;
+  logic                      debug_read;
+  logic                      debug_set;
+  logic                      debug_busy;
   logic                      init_done;
   logic                      order_allowed;
   logic                      s7_order;
@@ -29,6 +34,9 @@ module prg_oot_formal_tb
   int unsigned               hits;
   int unsigned               too_early;
   int unsigned               full_sets;
+  int unsigned               row_forwards;
+  int unsigned               debug_reads;
+  int unsigned               busy_slots;
 
   prg_oot_formal #(
       .ACCOUNTS   (ACCOUNTS),
@@ -43,11 +51,14 @@ module prg_oot_formal_tb
       .i_event        (slot),
       .i_s7_pass      (s7_pass),
       .i_token        (token),
+      .i_debug_read   (debug_read),
+      .i_debug_set    (debug_set),
       .o_init_done    (init_done),
       .o_order_allowed(order_allowed),
       .o_s7_order     (s7_order),
       .o_s7_duplicate (s7_duplicate),
-      .o_s7_full      (s7_full)
+      .o_s7_full      (s7_full),
+      .o_debug_busy   (debug_busy)
   );
 
   // CLOCK
@@ -69,6 +80,11 @@ module prg_oot_formal_tb
     hits = 0;
     too_early = 0;
     full_sets = 0;
+    row_forwards = 0;
+    debug_reads = 0;
+    busy_slots = 0;
+    debug_read = 1'b0;
+    debug_set = 1'b0;
     repeat (2) @(negedge clk);
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -91,6 +107,17 @@ module prg_oot_formal_tb
         slot.report_type = report_type_e'($urandom_range(32'(REPORT_REJECT), 32'(REPORT_ACK)));
         slot.quantity    = QUANTITY_W'($urandom_range(2 ** AMOUNT_BITS - 1));
       end
+      if (busy_slots == MAX_BUSY_SLOTS) begin
+        slot.kind = EVENT_NONE;
+      end
+      if (advance) begin
+        busy_slots = slot.kind == EVENT_NONE ? 0 : busy_slots + 1;
+      end
+
+      debug_read = rst_n && init_done && !debug_busy && $urandom_range(7) == 0;
+      if (debug_read) begin
+        debug_set = $urandom_range(1) != 0;
+      end
 
       #1;
       s7_pass = s7_order && !s7_duplicate && !s7_full && ($urandom_range(4) != 0);
@@ -101,8 +128,9 @@ module prg_oot_formal_tb
              CYCLES, installs, duplicates);
     $display("  %0d report hits, %0d reports inside the install window, %0d full sets", hits,
              too_early, full_sets);
+    $display("  %0d forwarded rows of the watched set, %0d debug reads", row_forwards, debug_reads);
     if (installs < MIN_HITS || duplicates < MIN_HITS || hits < MIN_HITS || too_early < MIN_HITS
-        || full_sets < MIN_HITS) begin
+        || full_sets < MIN_HITS || row_forwards < MIN_HITS || debug_reads < MIN_HITS) begin
       $fatal(1, "a property was exercised too rarely");
     end
     $finish;
@@ -117,6 +145,8 @@ module prg_oot_formal_tb
       too_early  <= too_early + 32'(u_harness.watched_report && u_harness.live_r
                                     && !u_harness.expect_hit);
       full_sets <= full_sets + 32'(s7_order && s7_full);
+      row_forwards <= row_forwards + 32'(u_harness.set_s7 && u_harness.history_watched != '0);
+      debug_reads <= debug_reads + 32'(debug_read);
     end
   end
 
