@@ -508,10 +508,11 @@ watchdog.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on four units at small sizes. Each property is
+``make formal`` runs SymbiYosys on five units at small sizes. Each property is
 written twice in formal/, as an immediate assertion for the proof and as
 concurrent SVA, and a Verilator run of each harness with random traffic checks
-the SVA form. A failed, undecided or timed-out proof fails the target.
+the SVA form. A failed, undecided or timed-out proof fails the target, and
+every task has a time-out.
 
 .. list-table::
    :header-rows: 1
@@ -519,39 +520,74 @@ the SVA form. A failed, undecided or timed-out proof fails the target.
    * - Unit
      - Properties
      - Size
-     - Engine and depth
+     - Engine
+     - Result
    * - prg_fifo
      - occupancy, empty and full; a tracked entry leaves once, in order, with
        its data
      - DEPTH 3 and 4
-     - abc pdr, unbounded
+     - abc pdr
+     - unbounded
    * - prg_egress
      - advance ignores the idle stream; never both tvalids; every beat leaves
        exactly 12 ready cycles later; one output event per first beat;
        streams hold while stalled
      - package widths
-     - abc pdr, unbounded
+     - abc pdr
+     - unbounded
    * - prg_ingress
      - ready rules; at most three waiting reports; slot rule; orders four slots
        apart; a report accepted before an order's first beat takes its slot
        first; every report takes a slot within 4 ready cycles of becoming
        eligible
      - ACCOUNTS 4, INSTRUMENTS 4
-     - abc pdr, unbounded
+     - abc pdr
+     - unbounded
+   * - prg_ledger
+     - the entry used at commit equals the last value committed to its key,
+       through stalls, restores, debug reads and initialisation; each commit
+       is written to its own key and nothing else writes that key
+     - ACCOUNTS 2, INSTRUMENTS 4
+     - smtbmc yices, k-induction at depth 6
+     - unbounded
    * - prg_oot
-     - no two valid ways of a row share a tag
-     - 2 sets of 4 ways
-     - abc bmc3, bounded at depth 19
+     - the row used at commit equals the last row committed to its set,
+       through stalls, debug reads and initialisation; no two valid ways of a
+       written or forwarded row share a tag
+     - OPEN_ORDERS 8 (2 sets of 4 ways), ACCOUNTS 4, INSTRUMENTS 4
+     - smtbmc bitwuzla, k-induction at depth 5
+     - unbounded
    * - prg_oot
      - a live token is always a duplicate; a report hits only outside the
        four-slot install window; leaves, counts and ledger key
-     - 2 sets of 4 ways
-     - smtbmc, bounded at depth 16
+     - as above
+     - as above, same task
+     - unbounded
 
-The open-order proofs are bounded because the unbounded attempts timed out,
-and a fifth order into one set needs about depth 24, so set overflow is
-covered only by simulation. prg_top is too large for the proofs at any size,
-because an order can only be installed after initialisation and table loads.
+The ledger and open-order harnesses watch one key or set, picked freely and
+held from reset. A shadow copy of it is cleared by the initialisation sweep,
+loaded by a restore of that key, and loaded from the table write port in the
+cycle after each commit to it. The last committed value is the write data in
+that cycle and the shadow copy after it. The harness decides from the event
+and the verdict inputs which slots commit, so a commit that is dropped or
+written to another key fails a property. The proofs check that the entry or
+row reaches commit intact, not the arithmetic of the update, which the model
+checks in simulation. In the ledger harness a report takes its key from a free
+input at stage 5, a restore comes only in the cycle after the ledger shows it
+ready, and debug reads come one at a time. Tokens are narrowed to 4 bits and
+quantities to 3 bits in the open-order harness, and the watched set is the set
+of the watched token.
+
+The k-induction proofs rest on invariants that the harnesses state and prove
+with the properties. They tie the table, the forwarding history, the hold
+registers and the stage rows to the shadow copy, and for the watched token its
+way, leaves, key and install marks to the model. These invariants name
+registers inside prg_ledger, prg_oot and the RAM model, so a change to those
+registers needs the harness to follow. The open-order proof holds in every
+reachable state, full sets included, but the cover task reaches no full set
+within its depth of 16. The Verilator run reaches several thousand. prg_top is
+too large for the proofs at any size, because an order can only be installed
+after initialisation and table loads.
 
 Running and results
 -------------------

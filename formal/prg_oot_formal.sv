@@ -1,4 +1,4 @@
-// Formal harness of the open-order table with one watched token and row ownership checks.
+// Formal harness of the open-order table with one watched token and its set.
 module prg_oot_formal
   import prg_pkg::*;
 #(

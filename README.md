@@ -91,7 +91,7 @@ OpenROAD flow scripts, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 | Order tready low while both outputs are ready | never | 0 of 194,018 cycles | `make test` |
 | RTL line coverage | 90% | 100.0% (1153 of 1153) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (439 of 439) | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 12 of 12 tasks pass: FIFO, egress and ingress unbounded (abc pdr), open-order tag ownership bounded at depth 19 and token tracking at depth 16 | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 13 of 13 tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction) | `make formal` |
 | Mutants killed | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +669.7 ps (synthesis with pre-placement buffering, no wire load) | `make synth` |
 | Cells and macros, default build | - | 139,777 cells, 13,925 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
@@ -112,7 +112,6 @@ and the tightest path is the one from the output treadys to `o_order_tready`.
 - The largest parameter set (64, 4096, 8192) runs only the smoke and
   throughput tests, on request (`python3 dv/run.py --sets max`), because its
   build and initialisation are slow. CI runs the other five sets.
-- The open-order table proofs are bounded (depths 19 and 16), because the
-  unbounded attempts timed out, and no proof covers prg_top as a whole.
+- No proof covers prg_top as a whole.
 - At the default size the ledger maps to 384 register-file macros with a
   128-to-1 read mux. This is large, and its floorplan has not been tried.
