@@ -547,21 +547,22 @@ every task has a time-out.
      - the entry used at commit equals the last value committed to its key,
        through stalls, restores, debug reads and initialisation; each commit
        is written to its own key and nothing else writes that key
-     - ACCOUNTS 2, INSTRUMENTS 4
+     - ACCOUNTS 2, INSTRUMENTS 4, and again at ACCOUNTS 4, INSTRUMENTS 8
      - smtbmc yices, k-induction at depth 6
      - unbounded
    * - prg_oot
      - the row used at commit equals the last row committed to its set,
        through stalls, debug reads and initialisation; no two valid ways of a
        written or forwarded row share a tag
-     - OPEN_ORDERS 8 (2 sets of 4 ways), ACCOUNTS 4, INSTRUMENTS 4
+     - OPEN_ORDERS 8 and 16 (2 and 4 sets of 4 ways), ACCOUNTS 4,
+       INSTRUMENTS 4
      - smtbmc bitwuzla, k-induction at depth 5
      - unbounded
    * - prg_oot
      - a live token is always a duplicate; a report hits only outside the
        four-slot install window; leaves, counts and ledger key
      - as above
-     - as above, same task
+     - as above, same tasks
      - unbounded
 
 The ledger and open-order harnesses watch one key or set, picked freely and

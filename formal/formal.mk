@@ -3,9 +3,10 @@
 # so a failed, undecided or timed-out proof stops make.
 FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 # The longest come first so that two parallel jobs finish close together.
-FORMAL_PROOFS := prg_ingress/orders prg_oot/prove prg_ingress/reports prg_egress/prove \
-	prg_ledger/prove prg_oot/cover prg_ingress/slots prg_egress/cover prg_ledger/cover \
-	prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 prg_fifo/cover
+FORMAL_PROOFS := prg_ingress/orders prg_oot/wide prg_ledger/wide prg_oot/prove \
+	prg_ingress/reports prg_egress/prove prg_ledger/prove prg_oot/cover prg_ingress/slots \
+	prg_egress/cover prg_ledger/cover prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 \
+	prg_fifo/cover
 
 # Recipe variables are escaped so that they are read when the recipe runs.
 define formal_proof_rule
@@ -59,7 +60,7 @@ endef
 $(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))
 
 # TARGET
-# The pieces run two at a time, which keeps the whole target near six minutes.
+# The pieces run two at a time, which keeps the whole target near seven minutes.
 FORMAL_PIECES := $(addprefix formal-proof-,$(subst /,-,$(FORMAL_PROOFS))) \
 	$(addprefix formal-sim-,$(FORMAL_SIMS))
 

@@ -27,6 +27,8 @@ module prg_ledger_formal
     output logic                                   o_debug_busy
 );
 
+  localparam int unsigned HISTORY_DEPTH = LEDGER_FORWARD_DEPTH - 1;
+
   // COMMIT SEQUENCE
   event_t                      event_r           [STAGE_OOT_READ:STAGE_COMMIT];
   logic          [INDEX_W-1:0] index_s5;
@@ -195,7 +197,7 @@ module prg_ledger_formal
   always_comb begin
     watched_history = 1'b0;
     history_current = 1'b1;
-    for (int slot = u_ledger.HISTORY_DEPTH - 1; slot >= 0; slot--) begin
+    for (int slot = HISTORY_DEPTH - 1; slot >= 0; slot--) begin
       if (u_ledger.history_valid_r[slot] && u_ledger.history_index_r[slot] == i_index) begin
         watched_history = 1'b1;
         history_current = u_ledger.history_entry_r[slot] == last_committed;

@@ -91,7 +91,7 @@ OpenROAD flow scripts, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 | Order tready low while both outputs are ready | never | 0 of 194,018 cycles | `make test` |
 | RTL line coverage | 90% | 100.0% (1153 of 1153) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (439 of 439) | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 13 of 13 tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction) | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction) | `make formal` |
 | Mutants killed | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +669.7 ps (synthesis with pre-placement buffering, no wire load) | `make synth` |
 | Cells and macros, default build | - | 139,777 cells, 13,925 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
