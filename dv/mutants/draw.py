@@ -22,6 +22,23 @@ UNITS = ["prg_ingress", "prg_ref", "prg_check", "prg_egress", "prg_oot", "prg_le
 UNIT_TESTS = {"prg_oot": "unit.oot.random_mixed", "prg_ledger": "unit.ledger.random_mixed"}
 TOP_TEST = "test_random.random_mixed_traffic"
 
+# Later draws aim at the control logic that random traffic reaches least. Each unit gets a fixed
+# count, drawn only from lines under the named section comments ("*" takes the whole unit).
+FOCUS = {
+    2: {
+        "prg_ledger": (5, ["LEDGER READ", "STAGE 6 FORWARDING", "STAGE 7 FORWARDING", "HISTORY", "WRITE PORT"]),
+        "prg_oot": (5, ["STAGE 4 READ", "STAGE 5 ROW", "FORWARD MATCHES", "FORWARD MUX", "HISTORY SHIFT"]),
+        "prg_ingress": (3, ["REPORT QUEUE", "SLOT MERGE"]),
+        "prg_fifo": (2, ["*"]),
+        "prg_ref": (4, ["PORT USE", "BANK SAMPLE", "COMMIT AND REFRESH", "INSTRUMENT LIMIT BANKS",
+                        "ACCOUNT LIMIT BANKS"]),
+        "prg_rate": (3, ["TIME BASE", "BUCKET READ AT STAGE 4", "REFILL CLAMP AT STAGE 6", "COMMIT AT STAGE 7"]),
+        "prg_check": (2, ["KILL", "STAGE 7 VERDICT"]),
+        "prg_csr": (6, ["WRITE CHANNEL", "WRITE DECODE", "WRITE RESPONSE", "COMMAND PULSES"]),
+    },
+}
+SECTION = re.compile(r"^\s*// ([A-Z][A-Z0-9 ,-]*)$")
+
 # Names whose last word marks a flag, a handshake or a select rather than data
 CONTROL_WORDS = set("valid ready first last pass empty full busy done pending hit kill bank enable write read advance "
                     "accept push pop install issue bypass take lookup sweep slot refused mapped wanted load rollover "
@@ -67,6 +84,18 @@ def logic_lines(text):
                 and not STRUCTURE.match(code):
             lines.append((number, code))
     return lines
+
+
+def sections(text):
+    """Section comment above each line, by line number."""
+    found = {}
+    current = ""
+    for number, raw in enumerate(text.splitlines(), 1):
+        match = SECTION.match(raw)
+        if match:
+            current = match.group(1)
+        found[number] = current
+    return found
 
 
 def split(code):
@@ -229,27 +258,38 @@ def main():
     units = args.units.split(",")
     texts = {unit: (work / "rtl" / f"{unit}.sv").read_text() for unit in units}
     candidates = {unit: logic_lines(texts[unit]) for unit in units}
-    share = quotas({unit: len(lines) for unit, lines in candidates.items()}, args.count)
-
-    # Each unit splits its share evenly, and odd shares alternate so the whole draw is half control
     wanted = {}
-    extra_kind = "control"
-    for unit in sorted(units, key=lambda u: -share[u]):
-        half = share[unit] // 2
-        wanted[(unit, "control")] = wanted[(unit, "data")] = half
-        if share[unit] % 2:
-            wanted[(unit, extra_kind)] += 1
-            extra_kind = "data" if extra_kind == "control" else "control"
+    focus = FOCUS.get(args.round)
+    if focus:
+        # A focused draw takes its counts and sections from FOCUS and does not split by kind
+        for unit in units:
+            count, names = focus.get(unit, (0, []))
+            above = sections(texts[unit])
+            candidates[unit] = [(number, code) for number, code in candidates[unit]
+                                if "*" in names or above[number] in names]
+            wanted[(unit, "any")] = count
+    else:
+        share = quotas({unit: len(lines) for unit, lines in candidates.items()}, args.count)
+
+        # Each unit splits its share evenly, and odd shares alternate so the whole draw is half control
+        extra_kind = "control"
+        for unit in sorted(units, key=lambda u: -share[u]):
+            half = share[unit] // 2
+            wanted[(unit, "control")] = wanted[(unit, "data")] = half
+            if share[unit] % 2:
+                wanted[(unit, extra_kind)] += 1
+                extra_kind = "data" if extra_kind == "control" else "control"
 
     drawn = []
     for unit in units:
         path = f"rtl/{unit}.sv"
         lines = dict(candidates[unit])
-        for kind in ("control", "data"):
+        for kind in ("any",) if focus else ("control", "data"):
             pool = []
             for number, code in candidates[unit]:
                 (prefix, body, _), form = split(code)
-                if (path, code) not in taken and is_control(prefix, body, form) == (kind == "control"):
+                label = "control" if is_control(prefix, body, form) else "data"
+                if (path, code) not in taken and kind in ("any", label):
                     pool.append(number)
             need = wanted[(unit, kind)]
             for number in map(int, shuffled(pool, f"albany-ptr/{args.round}/{unit}/{kind}", work)):
@@ -264,7 +304,9 @@ def main():
                 if not builds(path, "".join(source), work):
                     print(f"{path}:{number} {name} does not build, skipped")
                     continue
-                drawn.append((path, number, kind, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
+                (prefix, body, _), form = split(lines[number])
+                label = "control" if is_control(prefix, body, form) else "data"
+                drawn.append((path, number, label, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
                 need -= 1
             if need:
                 print(f"{unit}: only {wanted[(unit, kind)] - need} {kind} lines could be drawn")
