@@ -32,13 +32,20 @@ elab:
 	  tee -o $(BUILD)/elab/check.txt script syn/elab.ys"
 
 # TESTS
+# The tests run on coverage builds, so make coverage only merges and checks the data they leave.
+TEST_BUILD = $(BUILD)
+
 test: test-unit test-top
 
 test-top:
-	python3 dv/run.py --build $(BUILD)/top
+	python3 dv/run.py --build $(TEST_BUILD)/top --coverage
 
 test-unit:
-	python3 dv/unit/run.py $(BUILD)/unit
+	python3 dv/unit/run.py $(TEST_BUILD)/unit --coverage
 
 clean:
 	rm -rf $(BUILD)
+
+# Prints a variable, for example make -s print-FORMAL_PIECES for the CI script
+print-%:
+	@echo $($*)

@@ -30,7 +30,7 @@ PARAMETER_SETS = {
     "mid": {"ACCOUNTS": 8, "INSTRUMENTS": 512, "OPEN_ORDERS": 2048},
     "max": {"ACCOUNTS": 64, "INSTRUMENTS": 4096, "OPEN_ORDERS": 8192},
 }
-DEFAULT_SETS = ("small", "default", "corner_a", "corner_b", "mid")
+DEFAULT_SETS = ("small", "default", "corner_a", "corner_b", "mid", "max")
 
 FULL = ("small", "default")
 CORNERS = ("corner_a", "corner_b", "mid")
@@ -325,18 +325,26 @@ def main():
         return 0
 
     run_start = time.time()
+    if args.coverage and not only:
+        # A full run starts from no data, so nothing left by an older run is merged
+        for stale in build_root.glob(f"*-coverage/*/{COVERAGE_FILE}"):
+            stale.unlink()
     rows = []
     failures = 0
     targets = Targets()
     coverage_files = []
     if not only or "model" in only:
         start = time.time()
-        check = subprocess.run([sys.executable, "-m", "unittest", "-q", "model.test_gate"], cwd=DV,
-                               capture_output=True, text=True, timeout=300)
-        shown = "PASS" if check.returncode == 0 else "FAIL"
-        failures += check.returncode != 0
-        if check.returncode:
-            print(check.stderr[-2000:])
+        try:
+            check = subprocess.run([sys.executable, "-m", "unittest", "-q", "model.test_gate"], cwd=DV,
+                                   capture_output=True, text=True, timeout=300)
+            returncode, errors = check.returncode, check.stderr
+        except subprocess.TimeoutExpired:
+            returncode, errors = 1, "model self-tests timed out after 300 s"
+        shown = "PASS" if returncode == 0 else "FAIL"
+        failures += returncode != 0
+        if returncode:
+            print(errors[-2000:])
         rows.append(("model.test_gate", "-", shown, None, f"{time.time() - start:.1f}", ""))
     missing = [tool for tool in ("verilator", "make", "g++") if shutil.which(tool) is None]
     built = {}
@@ -396,6 +404,9 @@ def main():
                 failures += 0 if listed else 1
             elif status == "PASS" and listed:
                 shown = "UNEXPECTED PASS"
+            elif status == "SKIP":
+                shown = "KNOWN SKIP" if listed else "SKIP"
+                failures += 0 if listed else 1
             else:
                 shown = status
             rows.append((full, set_name, shown, sim_ns, wall, (note or "sim exited early") if status == "NOT RUN" else ""))
@@ -408,10 +419,6 @@ def main():
         sim = f"{float(sim_ns) / 1000:.1f}" if sim_ns else "-"
         wall = f"{float(wall):.1f}" if wall else "-"
         print(f"{full.ljust(width)}  {set_name:8} {shown:16} {sim:>9} {wall:>7}  {note}")
-    counts = {}
-    for row in rows:
-        counts[row[2]] = counts.get(row[2], 0) + 1
-    print("totals: " + ", ".join(f"{k} {v}" for k, v in sorted(counts.items())))
     print(f"run time {time.time() - run_start:.0f} s")
 
     if jobs:
@@ -428,7 +435,19 @@ def main():
             print(f"  {path}")
         if not coverage_files:
             print("  none written")
-    return 1 if failures else 0
+
+    # A listed failure counts as neither passed nor failed; a skip or a run that left no result fails
+    known_count = sum(row[2] in ("KNOWN FAIL", "KNOWN SKIP") for row in rows)
+    passed = sum(row[2] in ("PASS", "UNEXPECTED PASS") for row in rows)
+    failed = len(rows) - passed - known_count
+    unexpected = sum(row[2] == "UNEXPECTED PASS" for row in rows)
+    print()
+    if unexpected:
+        print(f"{unexpected} listed in {KNOWN_ISSUES.name} but passed")
+    if known_count:
+        print(f"{known_count} known issue{'s' if known_count != 1 else ''}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failures or failed else 0
 
 
 if __name__ == "__main__":

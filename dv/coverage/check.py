@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Run the tests with coverage, merge the data and check line and branch coverage of the RTL.
+"""Merge the coverage data of the tests and check line and branch coverage of the RTL.
 
-Usage: python3 dv/coverage/check.py [--build DIR] [--no-run]
+Usage: python3 dv/coverage/check.py [--build DIR] [--data DIR] [--no-run]
 """
 
 import argparse
@@ -138,16 +138,22 @@ def ranges(numbers):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"), help="build folder")
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"), help="folder for the merged data")
+    parser.add_argument("--data", default="", help="folder whose unit/ and top/ hold the runners' builds "
+                        "(default: the build folder)")
     parser.add_argument("--no-run", action="store_true", help="only merge and check the data already there")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    errors = []
+    data = Path(args.data).resolve() if args.data else build
+    checks = {f"{name} data": [] for name in RUNNERS}
+    checks.update({"merge": [], "exclusions": [], "line coverage": [], "branch coverage": []})
 
     # RUN THE TESTS
+    newest_rtl = max(path.stat().st_mtime for path in RTL.rglob("*.sv"))
     for name, command in RUNNERS.items():
-        folder = build / name
+        folder = data / name
+        errors = checks[f"{name} data"]
         if not args.no_run:
             for old in folder.rglob("coverage*.dat"):
                 old.unlink()
@@ -157,33 +163,38 @@ def main():
                 result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
             if result.returncode:
                 errors.append(f"{name} tests failed (exit {result.returncode}), see {build / f'{name}.log'}")
-        if not list(folder.rglob("coverage*.dat")):
+        found = list(folder.rglob("coverage*.dat"))
+        if not found:
             errors.append(f"{name} tests left no coverage data in {folder}")
+        elif min(path.stat().st_mtime for path in found) < newest_rtl:
+            errors.append(f"coverage data in {folder} is older than the RTL; run the tests again")
 
     # MERGE
-    inputs = sorted(str(path) for name in RUNNERS for path in (build / name).rglob("coverage*.dat"))
+    inputs = sorted(str(path) for name in RUNNERS for path in (data / name).rglob("coverage*.dat"))
     merged = build / "merged.dat"
     merged.unlink(missing_ok=True)
     if inputs:
         result = subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs)
         if result.returncode or not merged.exists():
-            errors.append("verilator_coverage could not merge the data")
+            checks["merge"].append("verilator_coverage could not merge the data")
         else:
             result = subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), "--annotate-min",
                                      "1", str(merged)], stdout=subprocess.DEVNULL)
             if result.returncode:
-                errors.append("verilator_coverage could not annotate the sources")
+                checks["merge"].append("verilator_coverage could not annotate the sources")
+    else:
+        checks["merge"].append("no coverage data to merge")
     print(f"merged {len(inputs)} coverage files into {merged}")
 
     # MEASURE
-    excluded = read_exclusions(errors)
+    excluded = read_exclusions(checks["exclusions"])
     for path in sorted(RTL.glob("*.sv")):
         for line in synthesis_drops(path):
             excluded[path.name].setdefault(line, BY_RULE)
     points = read_points(merged) if merged.exists() else []
     lines, branches, removed = measure(points, excluded)
     if not lines:
-        errors.append("no coverage point of the RTL was found")
+        checks["merge"].append("no coverage point of the RTL was found")
 
     # REPORT
     print(f"\n{'file':18} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excluded':>9}")
@@ -214,11 +225,20 @@ def main():
     print("\nnot covered:\n  " + "\n  ".join(uncovered or ["nothing"]))
     print(f"annotated sources: {build / 'annotated'}")
 
-    if line_total < TARGET or branch_total < TARGET:
-        errors.append(f"coverage below {TARGET:.0f}%: lines {line_total:.1f}%, branches {branch_total:.1f}%")
-    for error in errors:
-        print(f"ERROR: {error}")
-    return 1 if errors else 0
+    # An empty merge gives no total, so the two figures fail with it
+    if line_total < TARGET or not lines:
+        checks["line coverage"].append(f"line coverage {line_total:.1f}% of {totals[1]} lines, below {TARGET:.0f}%")
+    if branch_total < TARGET or not lines:
+        checks["branch coverage"].append(f"branch coverage {branch_total:.1f}% of {totals[3]} arms, "
+                                         f"below {TARGET:.0f}%")
+    print()
+    for name, errors in checks.items():
+        print(f"{name:16} {'pass' if not errors else 'FAIL'}")
+        for error in errors:
+            print(f"  ERROR: {error}")
+    failed = sum(1 for errors in checks.values() if errors)
+    print(f"{len(checks) - failed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -213,7 +213,16 @@ def main():
     print(", ".join(f"{count} {name}" for name, count in counts.items()) + f" in {time.time() - start:.0f} s")
     if failures:
         print("mutants failed: " + ", ".join(failures))
-    return 1 if failures else 0
+
+    # Killed, proved equivalent or waived (at most MAX_WAIVED) is a pass; anything else fails
+    waivers = sum(row["result"] == "survived" and row["note"].startswith("waived") for row in chosen)
+    passed = counts["killed"] + counts["equivalent"] + min(waivers, MAX_WAIVED)
+    failed = len(chosen) - passed
+    if not chosen:
+        print("no mutant was selected")
+        failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failures or failed else 0
 
 
 if __name__ == "__main__":

@@ -8,6 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 UNIT_DIR = Path(__file__).resolve().parent
 ROOT = UNIT_DIR.parent.parent
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
 UNITS = {
     "oot": dict(
@@ -47,6 +48,17 @@ BUILD_ARGS = [
     "-Wno-fatal",
 ]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
+
+def read_known_issues():
+    """Listed names of unit tests, as unit.UNIT.TEST, optionally with @CONFIG."""
+    names = set()
+    if KNOWN_ISSUES.exists():
+        for line in KNOWN_ISSUES.read_text().splitlines():
+            name = line.strip().split(" ")[0]
+            if name.startswith("unit."):
+                names.add(name)
+    return names
 
 
 def sources(unit, rtl):
@@ -128,6 +140,10 @@ def main():
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
+    if args.coverage and not (args.unit or args.config or args.test):
+        # A full run starts from no data, so nothing left by an older run is merged
+        for stale in build_root.glob("*_coverage/coverage*.dat"):
+            stale.unlink()
 
     outcome = []
     for unit in args.unit or ["oot", "ledger"]:
@@ -139,12 +155,27 @@ def main():
                 print(f"{unit}/{config_name}: build or run failed: {error}")
                 outcome.append((unit, config_name, "build", "not run"))
 
-    print()
+    # A listed failure counts as neither passed nor failed
+    known = read_known_issues()
+    shown = []
     for unit, config_name, test, state in outcome:
+        listed = f"unit.{unit}.{test}" in known or f"unit.{unit}.{test}@{config_name}" in known
+        if listed and state != "pass":
+            state = f"known {state}"
+        shown.append((unit, config_name, test, state))
+    print()
+    for unit, config_name, test, state in shown:
         print(f"{unit:8} {config_name:6} {test:22} {state}")
-    passed = sum(state == "pass" for *_, state in outcome)
-    print(f"{passed} of {len(outcome)} passed")
-    return 0 if outcome and passed == len(outcome) else 1
+    passed = sum(state == "pass" for *_, state in shown)
+    known_count = sum(state.startswith("known") for *_, state in shown)
+    failed = len(shown) - passed - known_count
+    if not shown:
+        print("no unit test was selected")
+        failed = 1
+    if known_count:
+        print(f"{known_count} known issue{'s' if known_count != 1 else ''}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
