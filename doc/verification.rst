@@ -265,6 +265,26 @@ asserts on top of that, and the parameter sets it runs on.
        DEBUG_STATUS read clear. The responses behind COMMIT and LEDGER_READ are
        checked by the model only.
      - small, default
+   * - test_registers.byte_lanes_of_read_write_registers
+     - every WSTRB value on CONTROL, setting and clearing KILL, and on
+       INST_DATA2 and LEDGER_KEY, then a maximum quantity built from two
+       writes with different strobes
+     - OKAY, KILL follows lane 0 and orders are rejected for KILL exactly when
+       it is set, read-back equals the merged lanes, the table write takes the
+       merged quantity
+     - small, default
+   * - test_registers.command_strobes_refused
+     - each of the 15 strobes other than 0xF on each of the eight command
+       registers, with staged data that would show any effect
+     - SLVERR for all 120 writes. Bank and COMMIT_BUSY, FORWARDED, the debug
+       done bits and data registers, the ledger entry and the verdict of a
+       later order are unchanged.
+     - small, default
+   * - test_registers.zero_and_read_only_strobes
+     - a zero strobe on every read-write register, five strobes on eight
+       read-only registers
+     - OKAY, every register reads as before, ID reads 0x50524710
+     - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
        the first cycle after reset
@@ -339,8 +359,9 @@ Parameter sets
      - 4096
      - 8192
 
-dv/run.py runs small, default, corner_a, corner_b and mid by default. The max
-set runs only when asked for with ``--sets max``. The large unit
+dv/run.py runs all six sets by default. Only test_smoke and test_throughput
+run on the max set, because initialisation alone takes 262,144 cycles there.
+The large unit
 configuration has the maximum sizes. Each simulation starts from random
 initial state (``--x-initial unique`` with ``+verilator+rand+reset+2``) on a
 fixed seed, and the RAM models drive X on read data in every cycle that does
@@ -563,11 +584,11 @@ Running and results
      - What it runs
    * - ``make test``
      - unit benches (dv/unit/run.py) and top-level tests (dv/run.py) on the
-       five default sets
+       six sets, built with coverage
    * - ``make test-macros``
      - test_smoke with the ASAP7 macro models on small and default
    * - ``make coverage``
-     - both runners with coverage, then the merge and the check below
+     - the merge and the check below, on the data that ``make test`` left
    * - ``make mutants``
      - the 30 mutants, four at a time unless MUTANT_JOBS says otherwise
 
@@ -615,14 +636,44 @@ dv/run.py measured these targets in the coverage run.
      - never
      - 0 of 194018 cycles
 
+Test counts and CI time
+-----------------------
+
+Every runner ends its output with one line, ``N passed, N failed``, for the
+whole run, so a CI log shows how many checks were executed.
+
+- dv/run.py counts the model self-tests as one, and each test on each
+  parameter set as one.
+- dv/unit/run.py counts each unit test on each configuration.
+- dv/coverage/check.py counts six checks: the data of each runner, the merge,
+  the exclusion list, and the line and branch totals.
+- dv/mutants/run.py counts each mutant. Killed, proved equivalent or waived
+  (at most two) is a pass, and survived or error is a failure.
+
+A failing test listed in dv/known_issues.txt counts as neither. The runner
+prints ``N known issues`` above its closing line instead. A skipped test and a
+test that left no result count as failed. Unit tests are listed as
+``unit.UNIT.TEST``.
+
+.ci/run installs dv/requirements.txt, checks that every tool is on the path
+and then runs lint, elab, test, coverage, the formal pieces and mutants in turn.
+Its output ends with one closing line that sums all of them. Lint and elab
+count as one check each, and each formal piece (one proof task or one
+Verilator run of a harness) counts as one, with two pieces running at a time.
+A target that prints no count, or exits non-zero without a counted failure,
+adds one failure, and so do a failed install and a missing tool. The script
+exits non-zero when anything failed. Logs of each target are kept in
+build/ci.
+
 Coverage
 --------
 
 Both runners take ``--coverage``, which builds with Verilator's
 ``--coverage-line`` and ``--coverage-user`` and writes one data file per
-simulation. ``make coverage`` runs dv/coverage/check.py, which runs both
-runners in its build folder, merges the data files with ``verilator_coverage``
-and computes two figures per RTL file:
+simulation. ``make test`` passes it to both runners, so the suite runs once
+in CI. ``make coverage`` runs dv/coverage/check.py on the folders that
+``make test`` used, merges the data files with ``verilator_coverage`` and
+computes two figures per RTL file:
 
 - Line coverage counts the source lines that a Verilator coverage point spans.
   A line is covered when one of its points was hit in any instance or run.
@@ -635,7 +686,8 @@ SYNTHESIS`` in the RAM wrappers. Other exclusions are listed in
 dv/coverage/exclusions.txt as file, source line and reason, and an entry
 without a reason or whose line no longer exists fails the check. The list is
 empty at present. The target fails when either total is below 90%, when a
-runner fails, or when any step leaves no data. Annotated sources are written
+runner left no data or data older than an RTL file, or when the merge fails.
+Without ``--no-run``, check.py runs both runners itself first. Annotated sources are written
 to the build folder.
 
 The figures below come from ``make coverage`` over the five default sets and
@@ -703,8 +755,7 @@ What is not checked
   at quiet points, through debug reads. Comparison after each event is done
   by the unit benches, and at the top level a wrong state shows only through
   a later verdict.
-- The max set is not part of any make target, and only the smoke and
-  throughput tests run on it.
+- Only the smoke and throughput tests run on the max set.
 - The macro tiles are run only by the smoke test at two sizes, and their
   coverage is not measured.
 - Each mutant is run against one test on the small set only.

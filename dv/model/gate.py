@@ -11,6 +11,7 @@ from .records import (
     DEBUG_OOT_DONE,
     DEBUG_READ_CYCLES,
     DEFAULT_WINDOW_LENGTH,
+    FULL_STROBE,
     ID_VALUE,
     INST_DATA_WORDS,
     LEDGER_DATA_WORDS,
@@ -39,6 +40,7 @@ from .records import (
     rejected_counter,
     reject_beat,
     reports_counter,
+    strobe_mask,
     to_signed,
 )
 
@@ -139,6 +141,7 @@ class Cycle:
     refp_halt: int = 0
     kill: int = 0
     csr_write: Optional[tuple] = None  # (address, data, resp) in the first BVALID cycle
+    csr_write_strobe: int = FULL_STROBE  # WSTRB of that write
     csr_read_issue: Optional[int] = None  # address at the AR handshake
     csr_read_done: Optional[tuple] = None  # (data, resp) at the R handshake
     csr_handshake_outputs: int = 0  # OR of awready, wready, bvalid, arready, rvalid
@@ -508,7 +511,8 @@ class GateModel:
             self._init_finished(s)
 
         # The clear takes effect before the events of its BVALID cycle are counted.
-        if s.csr_write is not None and s.csr_write[0] == Reg.COUNTER_CLEAR and s.csr_write[2] == Resp.OKAY:
+        clear = s.csr_write is not None and s.csr_write[0] == Reg.COUNTER_CLEAR and s.csr_write[2] == Resp.OKAY
+        if clear and s.csr_write_strobe == FULL_STROBE:
             for address in self.counters:
                 self.counters[address] = 0
             self._count_event()
@@ -555,7 +559,7 @@ class GateModel:
 
         self.ref_write_cycle = None
         if s.csr_write is not None:
-            self._csr_write(*s.csr_write)
+            self._csr_write(*s.csr_write, strobe=s.csr_write_strobe)
         self._side_port(s)
 
         if ready:
@@ -1046,11 +1050,14 @@ class GateModel:
 
     # REGISTER WRITES
 
-    def _csr_write(self, address, data, resp):
-        allowed, action = self._write_decision(address, data)
-        for pending in self.pending_reads:
-            if pending.address == address:
-                pending.alternatives.append(data & self._data_field_mask(address))
+    def _csr_write(self, address, data, resp, strobe=FULL_STROBE):
+        allowed, action = self._write_decision(address, data, strobe)
+        stored = self._stored(address)
+        if stored is not None:
+            written = self._merge(stored, data, strobe)
+            for pending in self.pending_reads:
+                if pending.address == address:
+                    pending.alternatives.append(written & self._data_field_mask(address))
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
             self.error(f"CSR write {address:#05x} <= {data:#010x}: response {resp}, expected {names}")
@@ -1058,28 +1065,44 @@ class GateModel:
             self.unsure_responses[self.cycle] = resp
         if resp == Resp.OKAY and action is not None:
             action()
-        if address == Reg.CONTROL:
+        if address == Reg.CONTROL and strobe & 1:
             self.control_write_cycle = self.cycle
         self._emit("csr_write", (address, data, resp))
 
-    def _write_decision(self, address, data):
+    @staticmethod
+    def _merge(old, data, strobe):
+        mask = strobe_mask(strobe)
+        return (old & ~mask) | (data & mask)
+
+    def _stored(self, address):
+        """Present value of a read-write register, or None for any other address."""
+        if address in self.regs:
+            return self.regs[address]
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
+            return self.ledger_data[(address - Reg.LEDGER_DATA0) // 4]
+        return None
+
+    def _write_decision(self, address, data, strobe=FULL_STROBE):
         regs = self.regs
         init = self.command_init_done()
         judged = self.cycle - 1
         if address in regs:
-            return OKAY_ONLY, lambda: regs.__setitem__(address, data)
+            return OKAY_ONLY, lambda: regs.__setitem__(address, self._merge(regs[address], data, strobe))
         if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
 
             def store():
                 word = (address - Reg.LEDGER_DATA0) // 4
-                self.ledger_data[word] = data
+                self.ledger_data[word] = self._merge(self.ledger_data[word], data, strobe)
                 if self.debug_running(DEBUG_LEDGER_DONE, self.cycle) is not False:
                     self.ledger_data_known = False
                     self.ledger_data_fresh.discard(word)
-                else:
+                elif strobe == FULL_STROBE:
                     self.ledger_data_fresh.add(word)
 
             return OKAY_ONLY, store
+        # A command refuses any strobe but a full one, before its other conditions
+        if self._write_only(address) and strobe != FULL_STROBE:
+            return SLVERR_ONLY, None
         if address == Reg.COMMIT:
             return self._table_command(init, None, self._do_commit)
         if address == Reg.INST_WRITE:

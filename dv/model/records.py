@@ -95,7 +95,8 @@ class Reg(IntEnum):
     MALFORMED_REPORT = 0x2AC
 
 
-ID_VALUE = 0x50524701
+ID_VALUE = 0x50524710
+FULL_STROBE = 0xF
 INST_DATA_WORDS = 6
 ACCT_DATA_WORDS = 3
 LEDGER_DATA_WORDS = 6
@@ -215,6 +216,11 @@ def decode_report(beat0):
 
 def reject_beat(beat0, code):
     return (beat0 & ~(0xFF << 8) & BEAT_MASK) | (int(code) & 0xFF) << 8
+
+
+def strobe_mask(strobe):
+    """Bit mask of the byte lanes whose WSTRB bit is set."""
+    return sum(0xFF << 8 * lane for lane in range(4) if strobe >> lane & 1)
 
 
 def beats_to_bytes(beats):

@@ -43,9 +43,10 @@ class Bench:
         for _ in range(INIT):
             self.cycle(init=False)
 
-    def cycle(self, rst_n=1, init=True, csr_write=None, gap=False, read_issue=None, read_done=None):
+    def cycle(self, rst_n=1, init=True, csr_write=None, gap=False, read_issue=None, read_done=None, strobe=0xF):
         m = self.model
-        s = Cycle(rst_n=rst_n, kill=self.kill, csr_read_issue=read_issue, csr_read_done=read_done)
+        s = Cycle(rst_n=rst_n, kill=self.kill, csr_read_issue=read_issue, csr_read_done=read_done,
+                  csr_write_strobe=strobe)
         if rst_n:
             if self.held is None:
                 self.held = m.expected_output(m.ready_index) if init else None
@@ -87,9 +88,9 @@ class Bench:
         for _ in range(cycles):
             self.cycle()
 
-    def csr(self, address, data, expect=Resp.OKAY):
+    def csr(self, address, data, expect=Resp.OKAY, strobe=0xF):
         before = len(self.model.errors)
-        self.cycle(csr_write=(int(address), data, expect))
+        self.cycle(csr_write=(int(address), data, expect), strobe=strobe)
         assert len(self.model.errors) == before, self.model.errors[before:]
 
     def read(self, address, data, resp=Resp.OKAY):
@@ -497,7 +498,7 @@ class ModelTests(unittest.TestCase):
         b.configure()
         for address in (Reg.ID, Reg.STATUS, Reg.FORWARDED, Reg.DEBUG_STATUS, Reg.OOT_DATA + 8):
             b.csr(address, 0x55)
-        self.assertEqual(b.read(Reg.ID, 0x50524701), [])
+        self.assertEqual(b.read(Reg.ID, 0x50524710), [])
         for address in (Reg.COMMIT, Reg.COUNTER_CLEAR, Reg.INST_WRITE, Reg.LEDGER_WRITE, Reg.OOT_READ):
             self.assertEqual(b.read(address, 0), [])
             self.assertEqual(len(b.read(address, 1)), 1)
@@ -566,6 +567,44 @@ class ModelTests(unittest.TestCase):
             b.csr(Reg.GLOBAL_RATE, 0)
             b.drain()
         self.assertEqual(b.verdicts(), [int(Reason.GLOBAL_RATE), 0, int(Reason.GLOBAL_RATE)])
+
+    def test_byte_lanes_of_read_write_registers(self):
+        b = self.b
+        b.csr(Reg.INST_DATA0 + 8, 0x11223344)
+        b.csr(Reg.INST_DATA0 + 8, 0xAABBCCDD, strobe=0x4)
+        self.assertEqual(b.read(Reg.INST_DATA0 + 8, 0x11BB3344), [])
+        b.csr(Reg.INST_DATA0 + 8, 0xFFFFFFFF, strobe=0x0)
+        self.assertEqual(b.read(Reg.INST_DATA0 + 8, 0x11BB3344), [])
+        b.csr(Reg.LEDGER_DATA0 + 4, 0xFFFFFFFF, strobe=0x8)
+        self.assertEqual(b.read(Reg.LEDGER_DATA0 + 4, 0x80000000), [])
+        b.csr(Reg.CONTROL, 0xFFFFFFFF, strobe=0xE)
+        self.assertEqual(b.model.regs[Reg.CONTROL] & 1, 0)
+        b.csr(Reg.CONTROL, 0x00000001, strobe=0x1)
+        self.assertEqual(b.model.regs[Reg.CONTROL] & 1, 1)
+
+    def test_command_with_partial_strobe_refused(self):
+        b = self.b
+        b.configure()
+        b.order(**base(token=1))
+        b.drain()
+        for strobe in (0x0, 0x1, 0x7, 0xE, 0x5):
+            b.csr(Reg.INST_DATA0, 1)
+            b.csr(Reg.INST_WRITE, 7, expect=Resp.SLVERR, strobe=strobe)
+            b.csr(Reg.COMMIT, 0, expect=Resp.SLVERR, strobe=strobe)
+            b.csr(Reg.COUNTER_CLEAR, 0, expect=Resp.SLVERR, strobe=strobe)
+            for address in (Reg.ACCT_WRITE, Reg.REF_WRITE, Reg.LEDGER_READ, Reg.LEDGER_WRITE, Reg.OOT_READ):
+                b.csr(address, 0, expect=Resp.SLVERR, strobe=strobe)
+        self.assertEqual(b.model.active_bank, 1)
+        self.assertEqual(b.model.inst_banks[0][7].max_quantity, 1000)
+        self.assertEqual(b.model.counter(Reg.FORWARDED), 1)
+        self.assertIsNone(b.model.ledger_read_cycle)
+
+    def test_read_only_register_with_partial_strobe(self):
+        b = self.b
+        for strobe in (0x0, 0x3, 0xF):
+            b.csr(Reg.ID, 0, strobe=strobe)
+            b.csr(Reg.FORWARDED, 0xFFFFFFFF, strobe=strobe)
+        self.assertEqual(b.read(Reg.ID, 0x50524710), [])
 
     def test_decode_roundtrip(self):
         beat0 = order_beat0(account=3, instrument=300, side=1, token=0xBEEF, quantity=7, price=-5)

@@ -164,8 +164,9 @@ class Monitor:
                 self.model.error("BVALID or BRESP changed before BREADY")
         if bvalid and (self.prev_b is None or self.prev_b[1]):
             if self.aw and self.w:
-                (address, address_cycle), (data, data_cycle) = self.aw.popleft(), self.w.popleft()
+                (address, address_cycle), (data, strobe, data_cycle) = self.aw.popleft(), self.w.popleft()
                 s.csr_write = (address, data, bresp)
+                s.csr_write_strobe = strobe
                 cycle = self.model.cycle + 1
                 self.env.write_log.append((cycle, address, bresp, max(address_cycle, data_cycle)))
                 del self.env.write_log[:-256]
@@ -189,7 +190,7 @@ class Monitor:
         if awvalid and awready:
             self.aw.append((int(d.i_csr_awaddr.value), cycle))
         if wvalid and wready:
-            self.w.append((int(d.i_csr_wdata.value), cycle))
+            self.w.append((int(d.i_csr_wdata.value), int(d.i_csr_wstrb.value), cycle))
         if arvalid and arready:
             s.csr_read_issue = int(d.i_csr_araddr.value)
 
@@ -271,6 +272,8 @@ class Env:
         )
         # The register master is not tied to reset, so a test can start an access in the first cycle after it.
         self.csr = AxiLiteMaster(AxiLiteBus(write_bus, read_bus), dut.i_clk)
+        self.strobes = {}  # id of the data of a write in flight: (data, WSTRB to drive, applied)
+        self._drive_strobes()
 
         self.monitor = Monitor(dut, self.model, self)
         cocotb.start_soon(self.monitor.run())
@@ -389,6 +392,36 @@ class Env:
         finally:
             self.csr_outstanding -= 1
         return int.from_bytes(result.data, "little"), int(result.resp)
+
+    async def write_strobe(self, address, value, strobe):
+        """Write with any WSTRB, zero and scattered lanes included; returns the response."""
+        data = (value & MASK32).to_bytes(4, "little")
+        self.strobes[id(data)] = [data, strobe & 0xF, False]
+        self.csr_outstanding += 1
+        try:
+            result = await self.csr.write(int(address), data)
+        finally:
+            self.csr_outstanding -= 1
+            _, _, applied = self.strobes.pop(id(data))
+        if not applied:
+            raise AssertionError(f"write {int(address):#05x} went out without its WSTRB {strobe:#x}")
+        return int(result.resp)
+
+    def _drive_strobes(self):
+        # cocotbext-axi derives WSTRB from the address and length, so the W beat of a write_strobe command is
+        # changed on its way to the channel. The command is known by its data object, which the master keeps.
+        master = self.csr.write_if
+        send = master.w_channel.send
+
+        async def send_with_strobe(beat):
+            command = master.current_write_command
+            entry = self.strobes.get(id(command.data)) if command is not None else None
+            if entry is not None and entry[0] is command.data:
+                beat.wstrb = entry[1]
+                entry[2] = True
+            await send(beat)
+
+        master.w_channel.send = send_with_strobe
 
     def csr_backpressure(self, b=None, r=None):
         """Pause BREADY and RREADY from the given generators."""

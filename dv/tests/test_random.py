@@ -96,6 +96,7 @@ class Traffic:
         self.idle_verdicts = Counter()
         self.commit_kinds = []
         self.register_rounds = Counter()
+        self.strobe_rng = random.Random(0x57B)
         env.subscribers.append(self._on_event)
 
     def _on_event(self, kind, item, cycle):
@@ -364,8 +365,14 @@ class Traffic:
                 values[address] = rng.getrandbits(24)
             else:
                 values[address] = rng.getrandbits(32)
+        # Half the writes carry a random strobe, from a generator of their own so the rest of the stimulus keeps
+        # its sequence. The model decides what each one leaves.
+        strobes = [self.strobe_rng.getrandbits(4) if self.strobe_rng.random() < 0.5 else 0xF for _ in values]
         async with self.staging:
-            await env.write_burst(list(values.items()))
+            writes = [cocotb.start_soon(env.write_strobe(address, value, strobe))
+                      for (address, value), strobe in zip(values.items(), strobes)]
+            for write in writes:
+                await write
             await env.read_burst(rng.sample(STAGING, len(STAGING)) + list(SETTINGS))
 
     async def bad_commands(self):

@@ -1,4 +1,5 @@
-"""Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads and counters."""
+"""Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads, counters and write
+strobes."""
 
 import random
 
@@ -9,8 +10,13 @@ from model.records import (
     ACCT_DATA_WORDS,
     INST_DATA_WORDS,
     LEDGER_DATA_WORDS,
+    MASK32,
+    OOT_WAYS,
     SIDE_BUY,
     SIDE_SELL,
+    STATUS_ACTIVE_BANK,
+    STATUS_COMMIT_BUSY,
+    Reason,
     Reg,
     ReportType,
     Resp,
@@ -105,7 +111,7 @@ async def table_commands_at_init_end(dut):
                      init, env.model.stats.init_cycles,
                      [(cycle - init, resp) for cycle, _, resp, _ in env.write_log if abs(cycle - init) <= 6])
     env.finish()
-    assert all(status & 1 == 0 and ident == 0x50524701 for status, ident in probes)
+    assert all(status & 1 == 0 and ident == 0x50524710 for status, ident in probes)
     assert not wrong, f"responses on the wrong side of the end of initialisation (pass, offset, resp): {wrong}"
     assert not late_refusals, f"refused although both handshakes came after initialisation: {late_refusals}"
     assert {-1, 0, 1, 2} <= set(offsets), f"boundary not probed on every side, offsets {sorted(offsets)}"
@@ -322,3 +328,206 @@ async def access_rules(dut):
     assert all(pair == (Resp.SLVERR, Resp.SLVERR) for pair in unaligned_responses), unaligned_responses
     assert {0, 1} <= clear_offsets, f"COUNTER_CLEAR did not meet an output in both cycles: {sorted(clear_offsets)}"
     assert clears > 0, "DEBUG_STATUS never read clear after a debug read started"
+
+
+# WRITE STROBES
+
+PARTIAL_STROBES = [strobe for strobe in range(16) if strobe != 0xF]
+
+
+def lanes(old, new, strobe):
+    mask = sum(0xFF << 8 * lane for lane in range(4) if strobe >> lane & 1)
+    return (old & ~mask) | (new & mask)
+
+
+async def verdict(env, rng, token, account=1, instrument=3, quantity=5):
+    """Send one order and wait for it; returns its reject code, 0 when forwarded."""
+    await env.send_order(order_bytes(rng, account, instrument, token=token, quantity=quantity, price=1000))
+    await env.quiesce()
+    return env.verdicts[token]
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def byte_lanes_of_read_write_registers(dut):
+    env = Env(dut)
+    rng = random.Random(36)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    tokens = iter(range(0x700, 0x800))
+
+    # CONTROL.KILL lives in lane 0
+    kill_set = []
+    kill_cleared = []
+    for strobe in range(16):
+        await env.write_ok(Reg.CONTROL, 0)
+        resp = await env.write_strobe(Reg.CONTROL, MASK32, strobe)
+        value, _ = await env.read(Reg.CONTROL)
+        kill_set.append((strobe, resp, value & 1, await verdict(env, rng, next(tokens))))
+        await env.write_ok(Reg.CONTROL, 1)
+        resp = await env.write_strobe(Reg.CONTROL, 0, strobe)
+        value, _ = await env.read(Reg.CONTROL)
+        kill_cleared.append((strobe, resp, value & 1, await verdict(env, rng, next(tokens))))
+    await env.write_ok(Reg.CONTROL, 0)
+
+    # Staging registers read back the merged lanes
+    staged = []
+    for address, field in ((Reg.INST_DATA0 + 8, MASK32), (Reg.LEDGER_KEY, 0xFFFFFF)):
+        for strobe in range(16):
+            old, new = rng.getrandbits(32), rng.getrandbits(32)
+            await env.write_ok(address, old)
+            resp = await env.write_strobe(address, new, strobe)
+            value, _ = await env.read(address)
+            staged.append((address, strobe, resp, value & field, lanes(old, new, strobe) & field))
+
+    # A table write takes the merged record: maximum quantity 0x000000FF from two writes
+    limits = [MASK32, 1 << 20, 1 << 40 & MASK32, 1 << 8, 1 << 40 & MASK32, 1 << 8]
+    for i, word in enumerate(limits):
+        await env.write_ok(Reg.INST_DATA0 + 4 * i, word)
+    assert (await env.write_strobe(Reg.INST_DATA0, 0, 0xE)) == Resp.OKAY
+    await env.write_ok(Reg.INST_WRITE, 3)
+    await env.write_ok(Reg.COMMIT, 0)
+    await env.wait_commit_done(8 * env.instruments)
+    at_limit = await verdict(env, rng, next(tokens), quantity=0xFF)
+    over_limit = await verdict(env, rng, next(tokens), quantity=0x100)
+
+    env.log.info("CONTROL set (strobe, resp, KILL, verdict): %s", kill_set)
+    env.log.info("CONTROL cleared (strobe, resp, KILL, verdict): %s", kill_cleared)
+    env.finish()
+    for strobe, resp, kill, code in kill_set:
+        expected = strobe & 1
+        assert (resp, kill, code) == (Resp.OKAY, expected, Reason.KILL if expected else 0), (strobe, resp, kill, code)
+    for strobe, resp, kill, code in kill_cleared:
+        expected = 1 - (strobe & 1)
+        assert (resp, kill, code) == (Resp.OKAY, expected, Reason.KILL if expected else 0), (strobe, resp, kill, code)
+    wrong = [row for row in staged if row[2] != Resp.OKAY or row[3] != row[4]]
+    assert not wrong, f"(address, strobe, resp, read, expected): {wrong}"
+    assert (at_limit, over_limit) == (0, Reason.MAX_QUANTITY), (at_limit, over_limit)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def command_strobes_refused(dut):
+    env = Env(dut)
+    rng = random.Random(37)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    token = 0x345
+    tokens = iter(range(token + 1, token + 64))
+    empty_set = (token + env.sets // 2) % env.sets
+    responses = {}
+
+    async def refused(name, address, data):
+        responses[name] = [await env.write_strobe(address, data, strobe) for strobe in PARTIAL_STROBES]
+
+    # One open order, so its ledger entry and open-order set hold data
+    first = await verdict(env, rng, token)
+    await env.write_ok(Reg.LEDGER_KEY, 1 << 16 | 3)
+    await env.write_ok(Reg.LEDGER_READ, 0)
+    await env.write_ok(Reg.OOT_SET, token % env.sets)
+    await env.write_ok(Reg.OOT_READ, 0)
+    await ClockCycles(dut.i_clk, 24)
+    heads = [Reg.OOT_DATA + 16 * way for way in range(OOT_WAYS)]
+    oot_before = [(await env.read(address))[0] for address in heads]
+
+    # Table writes of records that would reject every order
+    for i in range(INST_DATA_WORDS):
+        await env.write_ok(Reg.INST_DATA0 + 4 * i, 0)
+    await refused("INST_WRITE", Reg.INST_WRITE, 3)
+    for i in range(ACCT_DATA_WORDS):
+        await env.write_ok(Reg.ACCT_DATA0 + 4 * i, 0)
+    await refused("ACCT_WRITE", Reg.ACCT_WRITE, 1)
+    await env.write_ok(Reg.REF_PRICE, 5000)
+    await env.write_ok(Reg.REF_FLAGS, 0)
+    await refused("REF_WRITE", Reg.REF_WRITE, 3)
+
+    # COMMIT and COUNTER_CLEAR
+    status_before, _ = await env.read(Reg.STATUS)
+    await refused("COMMIT", Reg.COMMIT, 0)
+    status_after, _ = await env.read(Reg.STATUS)
+    forwarded_before, _ = await env.read(Reg.FORWARDED)
+    await refused("COUNTER_CLEAR", Reg.COUNTER_CLEAR, 0)
+    await ClockCycles(dut.i_clk, 4)
+    forwarded_after, _ = await env.read(Reg.FORWARDED)
+
+    # Debug reads: a started read would clear its done bit and reload its data registers
+    pattern = 0x5A5A5A5A
+    await env.write_ok(Reg.LEDGER_DATA0, pattern)
+    await env.write_ok(Reg.LEDGER_DATA0 + 8, pattern)
+    await env.write_ok(Reg.OOT_SET, empty_set)
+    await refused("LEDGER_READ", Reg.LEDGER_READ, 0)
+    await refused("OOT_READ", Reg.OOT_READ, 0)
+    await ClockCycles(dut.i_clk, 24)
+    debug_status, _ = await env.read(Reg.DEBUG_STATUS)
+    ledger_data = [(await env.read(Reg.LEDGER_DATA0 + 4 * i))[0] for i in (0, 2)]
+    oot_after = [(await env.read(address))[0] for address in heads]
+
+    # LEDGER_WRITE with the kill bit set, so that only the strobe refuses it
+    await env.write_ok(Reg.CONTROL, 1)
+    await env.write_ok(Reg.LEDGER_KEY, 1 << 16 | 3)
+    for i, word in enumerate([77, 0, 0, 0, 0, 0]):
+        await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, word)
+    await refused("LEDGER_WRITE", Reg.LEDGER_WRITE, 0)
+    await env.write_ok(Reg.CONTROL, 0)
+    ledger_kept = await env.check_ledger(1, 3)
+    position, _ = await env.read(Reg.LEDGER_DATA0)
+    open_buy, _ = await env.read(Reg.LEDGER_DATA0 + 8)
+
+    # The old limits and reference price still hold after a full COMMIT
+    await env.write_ok(Reg.COMMIT, 0)
+    await env.wait_commit_done(8 * env.instruments)
+    last = await verdict(env, rng, next(tokens))
+    await env.check_counters()
+
+    env.log.info("STATUS %#x then %#x, FORWARDED %d then %d, DEBUG_STATUS %#x", status_before, status_after,
+                 forwarded_before, forwarded_after, debug_status)
+    env.finish()
+    wrong = {name: resps for name, resps in responses.items() if any(resp != Resp.SLVERR for resp in resps)}
+    assert not wrong, f"commands answered other than SLVERR, by strobe {PARTIAL_STROBES}: {wrong}"
+    assert len(responses) == 8
+    assert first == 0 and last == 0, (first, last)
+    bank_and_busy = STATUS_ACTIVE_BANK | STATUS_COMMIT_BUSY
+    assert status_after & bank_and_busy == status_before & bank_and_busy, (status_before, status_after)
+    assert forwarded_after == forwarded_before > 0, (forwarded_before, forwarded_after)
+    assert debug_status & 3 == 3, f"DEBUG_STATUS {debug_status:#x}"
+    assert ledger_data == [pattern, pattern], ledger_data
+    assert oot_after == oot_before and any(word >> 31 for word in oot_before), (oot_before, oot_after)
+    assert ledger_kept and (position, open_buy) == (0, 5), (ledger_kept, position, open_buy)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def zero_and_read_only_strobes(dut):
+    env = Env(dut)
+    rng = random.Random(38)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    await verdict(env, rng, 0x123)
+
+    # A zero strobe on a read-write register changes nothing
+    read_write = [Reg.CONTROL, Reg.ACCOUNT_KILL_LO, Reg.ACCOUNT_KILL_HI, Reg.WINDOW_LENGTH, Reg.GLOBAL_RATE,
+                  Reg.REF_PRICE, Reg.REF_FLAGS, Reg.LEDGER_KEY, Reg.OOT_SET]
+    read_write += [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
+    read_write += [Reg.ACCT_DATA0 + 4 * i for i in range(ACCT_DATA_WORDS)]
+    read_write += [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
+    await env.write_burst([(address, rng.getrandbits(32)) for address in read_write])
+    held = [(await env.read(address))[0] for address in read_write]
+    zero = [await env.write_strobe(address, rng.getrandbits(32), 0) for address in read_write]
+    kept = [(await env.read(address))[0] for address in read_write]
+    await env.write_burst([(address, 0) for address in read_write] + [(Reg.WINDOW_LENGTH, 100)])
+
+    # Partial strobes on read-only registers answer OKAY and change nothing
+    read_only = [Reg.ID, Reg.CONFIG, Reg.STATUS, Reg.DEBUG_STATUS, Reg.FORWARDED, Reg.MALFORMED_REPORT,
+                 Reg.OOT_DATA, Reg.OOT_DATA + 0x3C]
+    before = [(await env.read(address))[0] for address in read_only]
+    ro_responses = [await env.write_strobe(address, rng.getrandbits(32), strobe)
+                    for address in read_only for strobe in (0x0, 0x1, 0x6, 0xA, 0x7)]
+    after = [(await env.read(address))[0] for address in read_only]
+    await env.check_counters()
+
+    env.finish()
+    assert all(resp == Resp.OKAY for resp in zero), zero
+    changed = [(hex(address), hex(a), hex(b)) for address, a, b in zip(read_write, held, kept) if a != b]
+    assert not changed, f"zero strobe changed (address, before, after): {changed}"
+    assert all(resp == Resp.OKAY for resp in ro_responses), ro_responses
+    assert after == before and before[0] == 0x50524710, [hex(value) for value in before + after]
