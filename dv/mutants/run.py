@@ -163,6 +163,99 @@ def run_mutant(row, base, work, timeout):
     return result, note
 
 
+# FULL-SUITE SEARCH
+
+
+def top_modules(tree):
+    """Top-level test modules of the small set, in the runner's order."""
+    listing = subprocess.run(["python3", "dv/run.py", "--list", "--sets", "small"], cwd=tree, capture_output=True,
+                             text=True, check=True).stdout.split()
+    modules = []
+    for name in listing:
+        module = name.split(".")[0]
+        if module not in modules:
+            modules.append(module)
+    return modules
+
+
+def top_states(output):
+    """State of every top-level test of the small set, in the order the runner printed them."""
+    return re.findall(r"^(\w+\.\w+)\s+small\s+(PASS|FAIL|KNOWN FAIL|UNEXPECTED PASS|NOT RUN)", output, re.M)
+
+
+def unit_states(unit, output):
+    return [(f"unit.{unit}.{name}", state) for name, state in
+            re.findall(rf"^{unit}\s+small\s+(\w+)\s+(pass|FAIL|not run|known \w+)", output, re.M)]
+
+
+def top_suite(tree, folder, timeout, passing):
+    """Run the small set one module at a time and stop at the first module with a killing test.
+
+    Returns the states of the tests run and the folder of the killing module, if any."""
+    states = []
+    for module in top_modules(tree):
+        output = run(["python3", "dv/run.py", "--build", str(folder / "top"), "--only", module, "--sets", "small"],
+                     tree, folder / f"{module}.log", timeout) or ""
+        found = top_states(output) or [(module, "NOT RUN")]
+        states += found
+        if passing is not None and any(state == "FAIL" and name in passing for name, state in found):
+            return states, folder / "top" / "small" / module
+    return states, None
+
+
+def unit_suite(tree, folder, unit, timeout):
+    output = run(["python3", "dv/unit/run.py", str(folder / "unit"), "--unit", unit, "--config", "small", "--rtl",
+                  str(tree / "rtl")], tree, folder / f"unit_{unit}.log", timeout) or ""
+    return unit_states(unit, output) or [(f"unit.{unit}", "not run")]
+
+
+def unit_of(row):
+    name = Path(row["file"]).stem.removeprefix("prg_")
+    return name if name in ("oot", "ledger") else None
+
+
+def search(chosen, base, work, jobs, timeout):
+    """Find, for each chosen row, the first test of the small set and of its unit bench that kills it."""
+    reference = work / "search" / "baseline"
+    shutil.rmtree(reference, ignore_errors=True)
+    reference.mkdir(parents=True)
+    states, _ = top_suite(base, reference, timeout, None)
+    for unit in sorted({unit_of(row) for row in chosen} - {None}):
+        states += unit_suite(base, reference, unit, timeout)
+
+    # Only a test that passes unmutated can kill
+    passing = {name for name, state in states if state in ("PASS", "pass")}
+    for name, state in states:
+        if name not in passing:
+            print(f"baseline: {name} is {state} unmutated and is not counted")
+
+    def one(row):
+        folder = work / "search" / row["id"]
+        shutil.rmtree(folder, ignore_errors=True)
+        tree = folder / "tree"
+        shutil.copytree(base, tree, symlinks=True)
+        problem = apply(row, tree)
+        if problem:
+            return "none", "-", problem
+        states, where = top_suite(tree, folder, timeout, passing)
+        killers = [name for name, state in states if state == "FAIL" and name in passing]
+        note = how_killed(where) if where else ""
+        unit_killers = ["-"]
+        if unit_of(row):
+            unit_killers = [name for name, state in unit_suite(tree, folder, unit_of(row), timeout)
+                            if state == "FAIL" and name in passing] or ["none"]
+            if unit_killers[0] != "none" and not where:
+                note = how_killed(folder / "unit")
+        shutil.rmtree(tree, ignore_errors=True)
+        return (killers or ["none"])[0], unit_killers[0], note
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        found = list(pool.map(one, chosen))
+    for row, (top, unit, note) in zip(chosen, found):
+        print(f"{row['id']}  {row['file']}:{row['line']:<4} top {top:46} unit {unit:26} {note}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"), help="build folder")
@@ -171,20 +264,25 @@ def main():
     parser.add_argument("--timeout", type=int, default=420, help="wall-clock limit of one mutant in seconds")
     parser.add_argument("--record", action="store_true", help="write results and notes into the table")
     parser.add_argument("--test", default="", help="run the chosen mutants against this test instead, to diagnose")
+    parser.add_argument("--search", action="store_true",
+                        help="run the chosen mutants against the whole small set and the unit bench, and print the "
+                        "first test that kills each; never recorded")
     args = parser.parse_args()
 
     start = time.time()
     notice, rows = read_table()
     chosen = [row for row in rows if not args.only or row["id"] in args.only.split(",")]
+    if (args.test or args.search) and args.record:
+        sys.exit("a diagnostic run against another test is never recorded")
     if args.test:
-        if args.record:
-            sys.exit("a diagnostic run against another test is never recorded")
         chosen = [dict(row, test=args.test) for row in chosen]
     work = Path(args.build).resolve()
     base = work / "base"
     shutil.rmtree(base, ignore_errors=True)
     base.mkdir(parents=True)
     subprocess.run(f"git -C {ROOT} archive HEAD | tar -x -C {base}", shell=True, check=True)
+    if args.search:
+        return search(chosen, base, work, args.jobs, args.timeout)
 
     tests = sorted({row["test"] for row in chosen if not row["note"].startswith("equivalent (eqy)")})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
