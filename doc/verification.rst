@@ -509,22 +509,126 @@ another kind, the table says so.
 Mutants
 -------
 
-dv/mutants/mutants.tsv holds 30 one-line RTL faults, each with its file, old
-and new text and the test meant to catch it. dv/mutants/draw.py drew them once
-with shuf on a fixed seed from the logic lines of the nine units, outside port
-lists and assertions. Each unit's share follows its size, and the draw is half
-control and half data lines. Each fault is taken from a fixed list of
-operators and kept only if the design still lints. prg_fifo, the smallest
-unit, drew none. The table was committed before any run.
+dv/mutants/mutants.tsv holds 60 one-line RTL faults from two draws. Each row
+gives the file, line, kind, old and new text, the test that kills it and the
+outcome. dv/mutants/draw.py picks the lines with shuf on a fixed seed per draw,
+from the logic lines of the units outside port lists and assertions. It takes
+each fault from a fixed list of operators and keeps it only if the design still
+lints. Each draw was committed before any run, and a later draw only adds rows
+on lines not drawn before.
+
+- The first draw (M01 to M30) shares its rows among the units by size, half
+  control and half data. prg_fifo, the smallest unit, drew none.
+- The second draw (M31 to M60) aims at the control logic that random traffic
+  reaches least. Its count for each unit and the section comments it may draw
+  from are kept as data in draw.py (FOCUS). They cover the ledger and
+  open-order read holds, forwarding selects and history shifts, the report
+  queue, prg_fifo and the slot merge, the bank selection and copy of prg_ref,
+  the buckets and window of prg_rate, kill sampling and the stage 7 verdict,
+  and the write channel, decode, response and command pulses of prg_csr.
+
+We label each row by what its line does. Handshakes, enables, selects, state,
+queue pointers and counts, and pass or reject flags are control. Payload,
+table contents, addresses, arithmetic and reason codes are data. The table has
+34 control and 26 data rows.
 
 ``make mutants`` extracts the committed tree, applies each row to its own copy
-and runs the named test on the small set. That test is
-test_random.random_mixed_traffic for most rows and the random_mixed unit test
-for prg_oot and prg_ledger. A mutant counts as killed only if the same test
-passes on an unmutated copy, and a survivor fails the target unless it is
-proved equivalent with eqy or waived with a reason (at most two). All 30 are
-killed, 22 by the model or a test check, 7 by an assertion and 1 by the
-watchdog.
+and runs the named test alone on the small set. A mutant counts as killed only
+if the same test passes on an unmutated copy. A survivor fails the target
+unless it is proved equivalent with eqy or waived with a reason, and at most
+two may be waived. The named test of a second-draw row was found with
+``run.py --search``, which runs the row against every top-level test module
+of the small set in the runner's order, stopping at the first kill, and
+against the whole unit bench of prg_oot or prg_ledger. A row of those two
+units names its first killing unit test, and any other row names its first
+killing top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Equivalent
+     - Waived
+   * - prg_ingress
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - prg_ref
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+   * - prg_check
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - prg_egress
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - prg_oot
+     - 9
+     - 8
+     - 1
+     - 0
+     - 1
+   * - prg_ledger
+     - 9
+     - 9
+     - 0
+     - 0
+     - 0
+   * - prg_rate
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - prg_csr
+     - 15
+     - 15
+     - 0
+     - 0
+     - 0
+   * - prg_fifo
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - All
+     - 60
+     - 59
+     - 1
+     - 0
+     - 1
+
+Of the 59 kills, 44 come from the model or a test check, 12 from an
+assertion and 3 from the testbench's cycle watchdog. 30 rows name
+test_random.random_mixed_traffic, 12 test_smoke.smoke and 18 a unit test. Every
+second-draw row of prg_oot and prg_ledger except M41 is also killed by a
+top-level test, although those tests compare table state only at quiet points.
+
+M41 sets the reset value of the open-order forwarding match register to all
+ones. It is counted as survived and waived, because no sequence at the ports
+can observe it. The
+register is read only while stage 7 holds an event, the event pipeline is
+empty after reset, and the first advance loads the register three advances
+before an event can reach stage 7. eqy was not tried on it, because the
+difference is masked by the empty event pipeline in prg_ingress and not inside
+prg_oot.
+
+The last run of all 60 rows, three at a time on a shared machine, took 1234 s.
 
 Formal proofs
 -------------
@@ -590,7 +694,7 @@ Running and results
    * - ``make coverage``
      - the merge and the check below, on the data that ``make test`` left
    * - ``make mutants``
-     - the 30 mutants, four at a time unless MUTANT_JOBS says otherwise
+     - the 60 mutants, four at a time unless MUTANT_JOBS says otherwise
 
 A failure in either runner fails ``make test``. dv/run.py takes ``--only``
 with module or module.test names and ``--sets`` with parameter set names,
@@ -616,7 +720,7 @@ The latest runs gave these results.
    * - ``dv/run.py --sets max``
      - model self-tests, test_smoke and test_throughput pass
    * - ``make mutants``
-     - 30 of 30 killed, in about 16 minutes one at a time
+     - 59 of 60 killed and one waived, in 1234 s three at a time
 
 dv/run.py measured these targets in the coverage run.
 

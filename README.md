@@ -74,7 +74,7 @@ make lint elab test coverage formal mutants
 | `make test` | unit testbenches (dv/unit) and top-level cocotb tests (dv/tests) on five parameter sets |
 | `make coverage` | line and branch coverage of the RTL from all tests, 90% required |
 | `make formal` | SymbiYosys proofs at small sizes, and the same properties in Verilator |
-| `make mutants` | 30 deliberate one-line RTL faults, each run against its test on a copy |
+| `make mutants` | 60 deliberate one-line RTL faults in two draws, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
 
@@ -92,7 +92,7 @@ OpenROAD flow scripts, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 | RTL line coverage | 90% | 100.0% (1153 of 1153) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (439 of 439) | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 12 of 12 tasks pass: FIFO, egress and ingress unbounded (abc pdr), open-order tag ownership bounded at depth 19 and token tracking at depth 16 | `make formal` |
-| Mutants killed | 30, at most two waived | 30 of 30 killed, none waived | `make mutants` |
+| Mutants killed | 30, at most two waived | 59 of 60 killed, one waived (M41, not observable at the ports) | `make mutants` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +669.7 ps (synthesis with pre-placement buffering, no wire load) | `make synth` |
 | Cells and macros, default build | - | 139,777 cells, 13,925 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 
