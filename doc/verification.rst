@@ -621,12 +621,11 @@ top-level test, although those tests compare table state only at quiet points.
 
 M41 sets the reset value of the open-order forwarding match register to all
 ones. It is counted as survived and waived, because no sequence at the ports
-can observe it. The
-register is read only while stage 7 holds an event, the event pipeline is
-empty after reset, and the first advance loads the register three advances
-before an event can reach stage 7. eqy was not tried on it, because the
-difference is masked by the empty event pipeline in prg_ingress and not inside
-prg_oot.
+can observe it. The register is read only while stage 7 holds an event, the
+event pipeline is empty after reset, and the first advance loads the register
+three advances before an event can reach stage 7. eqy was not tried on it,
+because the difference is masked by the empty event pipeline in prg_ingress and
+not inside prg_oot.
 
 The last run of all 60 rows, three at a time on a shared machine, took 1234 s.
 
