@@ -240,7 +240,7 @@ def quotas(sizes, count):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--count", type=int, default=30, help="rows to add")
+    parser.add_argument("--count", type=int, default=30, help="rows to add, in a draw that has no FOCUS entry")
     parser.add_argument("--round", type=int, default=1, help="draw number, part of the random seed")
     parser.add_argument("--units", default=",".join(UNITS), help="units to draw from")
     args = parser.parse_args()
@@ -304,6 +304,8 @@ def main():
                 if not builds(path, "".join(source), work):
                     print(f"{path}:{number} {name} does not build, skipped")
                     continue
+                # The kind written here is a guess from the line's form and names, and is corrected in
+                # the table after reading the line
                 (prefix, body, _), form = split(lines[number])
                 label = "control" if is_control(prefix, body, form) else "data"
                 drawn.append((path, number, label, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
