@@ -246,6 +246,9 @@ def search(chosen, base, work, jobs, timeout):
                             if state == "FAIL" and name in passing] or ["none"]
             if unit_killers[0] != "none" and not where:
                 note = how_killed(folder / "unit")
+        for path in list((folder / "top").rglob("*")) + list((folder / "unit").rglob("*")):
+            if path.is_file() and path.suffix not in (".log", ".xml"):
+                path.unlink()
         shutil.rmtree(tree, ignore_errors=True)
         return (killers or ["none"])[0], unit_killers[0], note
 
