@@ -386,6 +386,26 @@ asserts on top of that, and the parameter sets it runs on.
        DEBUG_STATUS read clear. The responses behind COMMIT and LEDGER_READ are
        checked by the model only.
      - small, default
+   * - test_registers.byte_lanes_of_read_write_registers
+     - every WSTRB value on CONTROL, setting and clearing KILL, and on
+       INST_DATA2 and LEDGER_KEY, then a maximum quantity built from two
+       writes with different strobes
+     - OKAY, KILL follows lane 0 and orders are rejected for KILL exactly when
+       it is set, read-back equals the merged lanes, the table write takes the
+       merged quantity
+     - small, default
+   * - test_registers.command_strobes_refused
+     - each of the 15 strobes other than 0xF on each of the eight command
+       registers, with staged data that would show any effect
+     - SLVERR for all 120 writes. Bank and COMMIT_BUSY, FORWARDED, the debug
+       done bits and data registers, the ledger entry and the verdict of a
+       later order are unchanged.
+     - small, default
+   * - test_registers.zero_and_read_only_strobes
+     - a zero strobe on every read-write register, five strobes on eight
+       read-only registers
+     - OKAY, every register reads as before, ID reads 0x50524710
+     - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
        the first cycle after reset
@@ -460,8 +480,9 @@ Parameter sets
      - 4096
      - 8192
 
-dv/run.py runs small, default, corner_a, corner_b and mid by default. The max
-set runs only when asked for with ``--sets max``. The large unit
+dv/run.py runs all six sets by default. Only test_smoke and test_throughput
+run on the max set, because initialisation alone takes 262,144 cycles there.
+The large unit
 configuration has the maximum sizes. Each simulation starts from random
 initial state (``--x-initial unique`` with ``+verilator+rand+reset+2``) on a
 fixed seed, and the RAM models drive X on read data in every cycle that does
@@ -609,22 +630,125 @@ another kind, the table says so.
 Mutants
 -------
 
-dv/mutants/mutants.tsv holds 30 one-line RTL faults, each with its file, old
-and new text and the test meant to catch it. dv/mutants/draw.py drew them once
-with shuf on a fixed seed from the logic lines of the nine units, outside port
-lists and assertions. Each unit's share follows its size, and the draw is half
-control and half data lines. Each fault is taken from a fixed list of
-operators and kept only if the design still lints. prg_fifo, the smallest
-unit, drew none. The table was committed before any run.
+dv/mutants/mutants.tsv holds 60 one-line RTL faults from two draws. Each row
+gives the file, line, kind, old and new text, the test that kills it and the
+outcome. dv/mutants/draw.py picks the lines with shuf on a fixed seed per draw,
+from the logic lines of the units outside port lists and assertions. It takes
+each fault from a fixed list of operators and keeps it only if the design still
+lints. Each draw was committed before any run, and a later draw only adds rows
+on lines not drawn before.
+
+- The first draw (M01 to M30) shares its rows among the units by size, half
+  control and half data. prg_fifo, the smallest unit, drew none.
+- The second draw (M31 to M60) aims at the control logic that random traffic
+  reaches least. Its count for each unit and the section comments it may draw
+  from are kept as data in draw.py (FOCUS). They cover the ledger and
+  open-order read holds, forwarding selects and history shifts, the report
+  queue, prg_fifo and the slot merge, the bank selection and copy of prg_ref,
+  the buckets and window of prg_rate, kill sampling and the stage 7 verdict,
+  and the write channel, decode, response and command pulses of prg_csr.
+
+We label each row by what its line does. Handshakes, enables, selects, state,
+queue pointers and counts, and pass or reject flags are control. Payload,
+table contents, addresses, arithmetic and reason codes are data. The table has
+34 control and 26 data rows.
 
 ``make mutants`` extracts the committed tree, applies each row to its own copy
-and runs the named test on the small set. That test is
-test_random.random_mixed_traffic for most rows and the random_mixed unit test
-for prg_oot and prg_ledger. A mutant counts as killed only if the same test
-passes on an unmutated copy, and a survivor fails the target unless it is
-proved equivalent with eqy or waived with a reason (at most two). All 30 are
-killed, 22 by the model or a test check, 7 by an assertion and 1 by the
-watchdog.
+and runs the named test alone on the small set. A mutant counts as killed only
+if the same test passes on an unmutated copy. A survivor fails the target
+unless it is proved equivalent with eqy or waived with a reason, and at most
+two may be waived. The named test of a second-draw row was found with
+``run.py --search``, which runs the row against every top-level test module
+of the small set in the runner's order, stopping at the first kill, and
+against the whole unit bench of prg_oot or prg_ledger. A row of those two
+units names its first killing unit test, and any other row names its first
+killing top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Survived
+     - Equivalent
+     - Waived
+   * - prg_ingress
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - prg_ref
+     - 8
+     - 8
+     - 0
+     - 0
+     - 0
+   * - prg_check
+     - 6
+     - 6
+     - 0
+     - 0
+     - 0
+   * - prg_egress
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - prg_oot
+     - 9
+     - 8
+     - 1
+     - 0
+     - 1
+   * - prg_ledger
+     - 9
+     - 9
+     - 0
+     - 0
+     - 0
+   * - prg_rate
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - prg_csr
+     - 15
+     - 15
+     - 0
+     - 0
+     - 0
+   * - prg_fifo
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - All
+     - 60
+     - 59
+     - 1
+     - 0
+     - 1
+
+Of the 59 kills, 44 come from the model or a test check, 12 from an
+assertion and 3 from the testbench's cycle watchdog. 30 rows name
+test_random.random_mixed_traffic, 12 test_smoke.smoke and 18 a unit test. Every
+second-draw row of prg_oot and prg_ledger except M41 is also killed by a
+top-level test, although those tests compare table state only at quiet points.
+
+M41 sets the reset value of the open-order forwarding match register to all
+ones. It is counted as survived and waived, because no sequence at the ports
+can observe it. The register is read only while stage 7 holds an event, the
+event pipeline is empty after reset, and the first advance loads the register
+three advances before an event can reach stage 7. eqy was not tried on it,
+because the difference is masked by the empty event pipeline in prg_ingress and
+not inside prg_oot.
+
+The last run of all 60 rows, three at a time on a shared machine, took 1234 s.
 
 Formal proofs
 -------------
@@ -721,13 +845,13 @@ Running and results
      - What it runs
    * - ``make test``
      - unit benches (dv/unit/run.py) and top-level tests (dv/run.py) on the
-       five default sets
+       six sets, built with coverage
    * - ``make test-macros``
      - test_smoke with the ASAP7 macro models on small and default
    * - ``make coverage``
-     - both runners with coverage, then the merge and the check below
+     - the merge and the check below, on the data that ``make test`` left
    * - ``make mutants``
-     - the 30 mutants, four at a time unless MUTANT_JOBS says otherwise
+     - the 60 mutants, four at a time unless MUTANT_JOBS says otherwise
 
 A failure in either runner fails ``make test``. dv/run.py takes ``--only``
 with module or module.test names and ``--sets`` with parameter set names,
@@ -753,7 +877,7 @@ The latest runs gave these results.
    * - ``dv/run.py --sets max``
      - model self-tests, test_smoke and test_throughput pass
    * - ``make mutants``
-     - 30 of 30 killed, in about 16 minutes one at a time
+     - 59 of 60 killed and one waived, in 1234 s three at a time
 
 dv/run.py measured these targets in the coverage run.
 
@@ -773,14 +897,44 @@ dv/run.py measured these targets in the coverage run.
      - never
      - 0 of 194018 cycles
 
+Test counts and CI time
+-----------------------
+
+Every runner ends its output with one line, ``N passed, N failed``, for the
+whole run, so a CI log shows how many checks were executed.
+
+- dv/run.py counts the model self-tests as one, and each test on each
+  parameter set as one.
+- dv/unit/run.py counts each unit test on each configuration.
+- dv/coverage/check.py counts six checks: the data of each runner, the merge,
+  the exclusion list, and the line and branch totals.
+- dv/mutants/run.py counts each mutant. Killed, proved equivalent or waived
+  (at most two) is a pass, and survived or error is a failure.
+
+A failing test listed in dv/known_issues.txt counts as neither. The runner
+prints ``N known issues`` above its closing line instead. A skipped test and a
+test that left no result count as failed. Unit tests are listed as
+``unit.UNIT.TEST``.
+
+.ci/run installs dv/requirements.txt, checks that every tool is on the path
+and then runs lint, elab, test, coverage, the formal pieces and mutants in turn.
+Its output ends with one closing line that sums all of them. Lint and elab
+count as one check each, and each formal piece (one proof task or one
+Verilator run of a harness) counts as one, with two pieces running at a time.
+A target that prints no count, or exits non-zero without a counted failure,
+adds one failure, and so do a failed install and a missing tool. The script
+exits non-zero when anything failed. Logs of each target are kept in
+build/ci.
+
 Coverage
 --------
 
 Both runners take ``--coverage``, which builds with Verilator's
 ``--coverage-line`` and ``--coverage-user`` and writes one data file per
-simulation. ``make coverage`` runs dv/coverage/check.py, which runs both
-runners in its build folder, merges the data files with ``verilator_coverage``
-and computes two figures per RTL file:
+simulation. ``make test`` passes it to both runners, so the suite runs once
+in CI. ``make coverage`` runs dv/coverage/check.py on the folders that
+``make test`` used, merges the data files with ``verilator_coverage`` and
+computes two figures per RTL file:
 
 - Line coverage counts the source lines that a Verilator coverage point spans.
   A line is covered when one of its points was hit in any instance or run.
@@ -793,7 +947,8 @@ SYNTHESIS`` in the RAM wrappers. Other exclusions are listed in
 dv/coverage/exclusions.txt as file, source line and reason, and an entry
 without a reason or whose line no longer exists fails the check. The list is
 empty at present. The target fails when either total is below 90%, when a
-runner fails, or when any step leaves no data. Annotated sources are written
+runner left no data or data older than an RTL file, or when the merge fails.
+Without ``--no-run``, check.py runs both runners itself first. Annotated sources are written
 to the build folder.
 
 The figures below come from ``make coverage`` over the five default sets and
