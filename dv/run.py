@@ -356,7 +356,7 @@ def main():
                   f"in {time.time() - start:.0f} s", flush=True)
         work = build_dir / module
         results = work / "results.xml"
-        for stale in (results, work / STATS_FILE, work / COVERAGE_FILE):
+        for stale in (results, work / STATS_FILE, work / COVERAGE_FILE, work / "interactions.jsonl"):
             if stale.exists():
                 stale.unlink()
         work.mkdir(parents=True, exist_ok=True)

@@ -21,6 +21,8 @@ from cocotbext.axi import (
 )
 
 from model.gate import AcctLimits, Cycle, GateModel, InstLimits
+from tb.interactions import RESULTS_FILE as INTERACTIONS_FILE
+from tb.interactions import Interactions
 from model.records import (
     ACCT_DATA_WORDS,
     BEAT_BYTES,
@@ -141,6 +143,8 @@ class Monitor:
                 self._sample_csr(s)
             model.step(s)
             self.env.ready_log.append((model.cycle, model.ready_index))
+            for hook in self.env.sample_hooks:
+                hook(s)
             for hook in self.env.cycle_hooks:
                 hook(model.cycle)
             self.env._tick()
@@ -216,6 +220,8 @@ class Env:
         self.write_log = []  # (BVALID cycle, address, response, cycle both handshakes were done)
         self.ready_log = deque(maxlen=8192)  # (cycle, ready cycles counted after it)
         self.cycle_hooks = []  # called with the cycle number in the settled phase of every cycle
+        self.sample_hooks = []  # called with the port sample of every cycle, after the model has stepped
+        self.interactions = Interactions(self)
 
         # Hold reset before the first edge, because the assertions sample the random initial state otherwise.
         dut.i_rst_n.value = Immediate(0)
@@ -648,6 +654,7 @@ class Env:
         record.update(self.results)
         with open(path, "a") as stream:
             stream.write(json.dumps(record) + "\n")
+        self.interactions.write(os.path.join(os.path.dirname(path), INTERACTIONS_FILE), record["module"])
 
 
 def random_pauses(rng, probability):
