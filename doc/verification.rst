@@ -108,15 +108,21 @@ asserts on top of that, and the parameter sets it runs on.
        rounds (staging read-back, out-of-range commands, unmapped, unaligned,
        read-only and write-only addresses, debug reads), a 40-cycle window and a
        small global bucket, all under phased random backpressure on both
-       outputs and on BREADY and RREADY
+       outputs and on BREADY and RREADY. A hot phase of another 40% of that
+       number of orders follows, on one ledger key with every token in one
+       open-order set, with dense reports of even type shares on that set
+       (some for the newest order's own token), real gaps between orders and
+       short random stalls. Last, the hot entry is restored as saturated under
+       kill and 24 orders are sent to it with the reject stream stalling.
      - more than a tenth of the orders pass, no order to an unloaded account or
        instrument passes and more than 1% go there, the first commit loads the
        top table entries, each bank epoch of 40 or more orders has a pass, all
-       four register rounds ran, BREADY and RREADY were held low. The full run
-       also needs each reason from FRAMING to GLOBAL_RATE except OOT_FULL and
-       LEDGER_SATURATED, two commits of each kind and a pass on every loaded
-       account and on every instrument with a valid, unhalted reference, and
-       the 400-order run needs 12 reasons.
+       four register rounds ran, BREADY and RREADY were held low, the hot key
+       saw passes and OOT_FULL, and all 24 orders to the saturated entry were
+       rejected with LEDGER_SATURATED. The full run also needs each reason from
+       FRAMING to GLOBAL_RATE, two commits of each kind and a pass on every
+       loaded account and on every instrument with a valid, unhalted
+       reference, and the 400-order run needs 12 reasons.
      - small, default, and 400 orders on corner_a, corner_b, mid
    * - test_throughput.back_to_back
      - 1500 back-to-back four-beat orders, one report every four cycles, both
@@ -567,7 +573,8 @@ Running and results
    * - ``make test-macros``
      - test_smoke with the ASAP7 macro models on small and default
    * - ``make coverage``
-     - both runners with coverage, then the merge and the check below
+     - both runners with coverage, then the merge and the check below, then
+       the interaction bins
    * - ``make mutants``
      - the 30 mutants, four at a time unless MUTANT_JOBS says otherwise
 
@@ -695,6 +702,128 @@ blocks of a pipeline run in each cycle. The cover points above carry the
 weight, and branch coverage is the figure to watch. Coverage is also counted
 from time zero, so a combinational arm taken on random initial state during
 reset counts as hit.
+
+Interaction coverage
+--------------------
+
+Line and branch coverage do not show whether events met on the same state, so
+we also count interaction bins. Every top-level test collects them from the
+model's commit records and from the port samples (dv/tb/interactions.py) and
+writes its hits to interactions.jsonl in its results folder.
+dv/coverage/interactions.py merges the files of test_random, test_stateful and
+test_review over the five default sets, prints the hits and the reachable
+bins of each group with the empty ones by name, and fails when:
+
+- a reachable bin is empty;
+- a results file is missing, empty or has a line that does not parse;
+- a result names a bin that is not in the list;
+- a bin listed as unreachable below was hit.
+
+``make coverage`` runs it on the coverage builds after the line and branch
+check, and fails if either fails. After a plain run of dv/run.py it can be run
+alone, with ``--sets`` naming the sets that ran.
+
+Event pairs
+~~~~~~~~~~~
+
+An event is a slot that commits. Its kind is one of order_pass, order_reject,
+ack, partial_fill, fill, cancel, reject and unknown. An order_reject is an order
+that took a slot and was rejected at commit, since orders rejected by stage 3
+have no slot. A report is named by its type when it is known and is unknown
+when the gate drops it as unknown, also inside the install window.
+
+For each event B, each earlier event A at a slot distance d of 1 to 4 hits the
+bin (group, kind of A, kind of B, d, stall) of each group in which they meet:
+
+- ledger: A and B have the same ledger key. A known report has the key of the
+  order that its open-order entry belongs to.
+- set: A and B have the same open-order set.
+
+Stall means that a clock cycle with ``advance`` low lies between B's table read
+and B's commit. The read is B's stage-5 ready cycle for the ledger group and
+its stage-4 ready cycle for the set group, and the commit is its stage 7. So B
+is stalled when it commits more than 2 (ledger) or 3 (set) clock cycles after
+its read. Each group has 8 x 8 x 4 x 2 = 512 bins.
+
+Reject stream
+~~~~~~~~~~~~~
+
+Each reason code from 1 to 21 has two bins. A reject beat is stalled when
+``o_rej_tvalid`` was high with ``i_rej_tready`` low in at least one cycle before
+its transfer, and flowing otherwise. The code is taken from the length byte of
+the transferred beat.
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bin
+     - Hit when
+   * - fill_meets_order partial_fill d1, d2 and fill d1, d2
+     - The last beat of a partial fill or fill for a live order is accepted in
+       the cycle in which the first beat of an order on the same ledger key is
+       accepted, and the order takes a slot. d is the slot distance by which
+       the report commits ahead of the order.
+   * - commit_mid_burst straddle
+     - Two four-beat orders have first beats four ready cycles apart, and a
+       COMMIT answered OKAY has its BVALID cycle c at or after the first
+       order's first beat and before the second's, so the first order uses the
+       old bank and the second the new one.
+   * - commit_mid_burst edge
+     - As straddle, with the second first beat accepted in cycle c + 1, the
+       first cycle that sees the new bank.
+   * - kill_mid_order pin, register
+     - The kill switch (``i_kill`` or CONTROL.KILL) goes from inactive to
+       active in a cycle after the first beat of a four-beat order and no
+       later than its last beat. The bin is named by the source that rose.
+   * - framing truncated_1, truncated_2, truncated_3
+     - A frame carries tlast on beat 0, 1 or 2.
+   * - framing overlong_5, overlong_6_plus
+     - A frame has five beats, or six or more.
+   * - framing truncated_back_to_back, overlong_back_to_back
+     - Such a frame is followed by a first beat in the next ready cycle.
+   * - rate_rollover account_in_flight, global_in_flight
+     - A passing order leaves its account bucket, or the global bucket, at
+       zero, and the window number of its commit cycle is higher than that of
+       its stage-4 ready cycle.
+   * - rate_rollover account_at_commit, global_at_commit
+     - A passing order leaves the bucket at zero in a cycle whose window number
+       is higher than that of the cycle before, so the window rolls over in the
+       cycle in which the bucket empties.
+   * - rate_rollover account_refilled_next, global_refilled_next
+     - The order in the slot four after one that emptied the bucket, on the
+       same account for the account bucket, reads a higher window number at
+       stage 4 than the emptying order did.
+
+Unreachable bins
+~~~~~~~~~~~~~~~~
+
+These bins follow from the interface specification and are not counted.
+The checker fails if one of them is hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - Bins
+     - Count
+     - Reason
+   * - pairs of two orders at distance 1, 2 or 3, both groups
+     - 48
+     - An order takes the slot of its beat 3, and its four beats take four
+       consecutive ready cycles, so two orders' slots are at least four ready
+       cycles apart.
+   * - ledger pairs in which either event is unknown
+     - 120
+     - An unknown report has no open-order entry and so no ledger key.
+   * - fill_meets_order after_order
+     - 1
+     - A report accepted in the ready cycle t of an order's first beat finds at
+       most two older reports waiting. They take slots t and t + 1, so the
+       report takes slot t + 1 or t + 2, ahead of the order's slot t + 3.
 
 What is not checked
 -------------------

@@ -20,8 +20,11 @@ HORIZON = 4096  # clock cycles kept for matching, longer than any stall of the t
 READ_TO_COMMIT = {"ledger": 2, "set": 3}
 
 CORNERS = (
-    "fill_meets_order report_first",
-    "fill_meets_order order_first",
+    "fill_meets_order partial_fill d1",
+    "fill_meets_order partial_fill d2",
+    "fill_meets_order fill d1",
+    "fill_meets_order fill d2",
+    "fill_meets_order after_order",
     "commit_mid_burst straddle",
     "commit_mid_burst edge",
     "kill_mid_order pin",
@@ -43,6 +46,10 @@ CORNERS = (
 
 CLOSE_ORDERS = "two orders' slots are at least four ready cycles apart, since an order is four beats"
 NO_KEY = "an unknown report has no ledger key"
+QUEUE_AHEAD = (
+    "a report accepted with an order's first beat (ready cycle t) finds at most two older reports, which take "
+    "slots t and t + 1, so it takes slot t + 1 or t + 2, before the order's slot t + 3"
+)
 
 TABLE_GROUPS = ("ledger pairs", "set pairs", "reject stream", "corner cases")
 
@@ -73,7 +80,7 @@ def bins():
         for stalled in (False, True):
             table[reason_bin(reason, stalled)] = ("reject stream", None)
     for name in CORNERS:
-        table[name] = ("corner cases", None)
+        table[name] = ("corner cases", QUEUE_AHEAD if name == "fill_meets_order after_order" else None)
     return table
 
 
@@ -102,8 +109,8 @@ class Interactions:
         self.kill_pin = 0
         self.kill_active = 0
         self.windows = {}  # clock cycle -> window number
-        self.fills = {}  # accept cycle -> [(key, commit index)]
-        self.orders = {}  # first-beat cycle -> [(key, commit index)]
+        self.fills = {}  # accept cycle -> [(key, commit index, kind)]
+        self.orders = {}  # first-beat cycle -> [(key, commit index, kind)]
         self.emptied = {}  # account or "global" -> (commit index, stage-4 window)
 
     # COMMIT SEQUENCE
@@ -111,7 +118,8 @@ class Interactions:
     def _on_commit(self, record):
         index = record.slot
         self.recent[index] = record
-        self.recent.pop(index - DISTANCES[-1] - 1, None)
+        if len(self.recent) > 2 * DISTANCES[-1]:
+            self.recent = {slot: kept for slot, kept in self.recent.items() if slot >= index - DISTANCES[-1]}
         self._pairs(record)
         if record.kind in ORDER_KINDS:
             self._rate(record)
@@ -140,12 +148,15 @@ class Interactions:
         """A fill accepted in the cycle of an order's first beat, on the same key, whichever commits second."""
         if record.key is None:
             return
-        for key, index in other.get(cycle, ()):
+        for key, index, kind in other.get(cycle, ()):
             if key != record.key:
                 continue
-            fill_first = (record.kind in ORDER_KINDS) == (index < record.slot)
-            self.hits["fill_meets_order " + ("report_first" if fill_first else "order_first")] += 1
-        own.setdefault(cycle, []).append((record.key, record.slot))
+            if (record.kind in ORDER_KINDS) != (index < record.slot):
+                self.hits["fill_meets_order after_order"] += 1
+            else:
+                fill = kind if record.kind in ORDER_KINDS else record.kind
+                self.hits[f"fill_meets_order {fill} d{abs(record.slot - index)}"] += 1
+        own.setdefault(cycle, []).append((record.key, record.slot, record.kind))
         if len(own) > 256:
             for table in (own, other):
                 for old in [c for c in table if c < cycle - HORIZON]:

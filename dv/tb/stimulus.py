@@ -87,6 +87,21 @@ class Session:
         kind = ReportType.CANCEL if roll < 0.95 else ReportType.REJECT
         return report_bytes(self.rng, kind, token)
 
+    def report_for(self, token, kind):
+        """A report of the given type for a live token, keeping the session's leaves in step."""
+        leaves = self.live[token][0]
+        if kind == ReportType.ACK:
+            self.live[token][1] = True
+            return report_bytes(self.rng, kind, token)
+        if kind == ReportType.PARTIAL_FILL and leaves > 1:
+            fill = self.rng.randint(1, leaves - 1)
+            self.live[token][0] = leaves - fill
+            return report_bytes(self.rng, kind, token, fill, self.rng.randint(-5000, 5000))
+        del self.live[token]
+        self.closed += 1
+        fill = leaves if kind in (ReportType.PARTIAL_FILL, ReportType.FILL) else 0
+        return report_bytes(self.rng, kind, token, fill, self.rng.randint(-5000, 5000))
+
 
 class Tokens:
     """Hands out tokens that are not live, with an option to reuse a live one on purpose."""

@@ -3,7 +3,7 @@ accesses, under backpressure on both output streams and on the register response
 
 import os
 import random
-from collections import Counter
+from collections import Counter, deque
 
 import cocotb
 from cocotb.triggers import ClockCycles, Lock
@@ -29,6 +29,11 @@ ORDERS = int(os.environ.get("PRG_RANDOM_ORDERS", 3000))
 FULL_RUN = 3000
 BUDGET_CYCLES = 200000
 IDLE_SHARE = 0.06  # share of orders sent to unloaded accounts or instruments
+HOT_SHARE = 0.5  # orders of the hot phase, as a share of the main phase
+HOT_WINDOW_LENGTH = 20
+HOT_GLOBAL_RATE = (64, 64)
+HOT_PAUSE = 0.45
+SATURATED_ORDERS = 24
 
 OUTPUT_PHASES = [
     ((100, 400), 0.0),
@@ -85,6 +90,14 @@ class Traffic:
         self.loading = (set(), set())  # accounts and instruments that the next COMMIT loads
         self.staging = Lock()  # staging registers and the table commands that use them
         self.done = False
+        self.hot = False
+        self.hot_account = None
+        self.hot_instrument = None
+        self.hot_set = None
+        self.hot_tokens = deque(maxlen=4)
+        self.hot_codes = Counter()
+        self.saturated_codes = Counter()
+        self.saturating = False
 
         self.epoch = 0
         self.epochs = {}
@@ -114,6 +127,8 @@ class Traffic:
         elif kind == "output":
             epoch = self.epochs.pop(item.seq, None)
             f = item.fields
+            if (f.account, f.instrument) == (self.hot_account, self.hot_instrument):
+                (self.saturated_codes if self.saturating else self.hot_codes)[item.code] += 1
             self.epoch_orders[epoch] += 1
             if item.seq in self.unloaded_orders:
                 self.unloaded_orders.discard(item.seq)
@@ -229,16 +244,15 @@ class Traffic:
             await self.env.send_order(self.order())
             if self.rng.random() < 0.2:
                 await ClockCycles(self.env.dut.i_clk, self.rng.randint(1, 12))
-        self.done = True
 
     async def reports(self):
         while not self.done:
             while self.env.report_src.count() > 1:
                 await ClockCycles(self.env.dut.i_clk, 1)
-            record = self.report()
+            record = self.hot_report() if self.hot else self.report()
             if record is not None:
                 await self.env.send_report(record)
-            await ClockCycles(self.env.dut.i_clk, self.rng.randint(0, 8))
+            await ClockCycles(self.env.dut.i_clk, self.rng.randint(0, 1 if self.hot else 8))
 
     async def side_port(self):
         while not self.done:
@@ -281,6 +295,105 @@ class Traffic:
                 await env.read(Reg.TIME_HI)
                 await env.read(Reg.WINDOW_LO)
                 await env.read(Reg.STATUS)
+
+    # HOT KEY AND SET
+
+    async def hot_phase(self, count):
+        """Orders on one ledger key with their tokens in one open-order set, and dense reports on that set."""
+        env = self.env
+        rng = self.rng
+        usable = [i for i in self.instruments if self.base_refs[i][1] and not self.base_refs[i][2]]
+        self.hot_instrument = rng.choice(usable)
+        self.hot_account = rng.choice([a for a in self.accounts if a != 0] or self.accounts)
+        self.hot_set = rng.randrange(env.sets)
+        await env.write_ok(Reg.WINDOW_LENGTH, HOT_WINDOW_LENGTH)
+        await env.write_ok(Reg.GLOBAL_RATE, HOT_GLOBAL_RATE[0] | HOT_GLOBAL_RATE[1] << 16)
+        # Short random stalls, so an event's read and commit are split by a stall about half the time.
+        env.backpressure(fwd=random_pauses(rng, HOT_PAUSE), rej=random_pauses(rng, HOT_PAUSE))
+        env.report_src.set_pause_generator(random_pauses(rng, 0.05))
+        self.hot = True
+        for _ in range(count):
+            while env.order_src.count() > 2:
+                await ClockCycles(env.dut.i_clk, 1)
+            await env.send_order(self.hot_order())
+            # A gap needs an empty source queue, or the source sends the next order back to back anyway.
+            if rng.random() < 0.5:
+                while not env.order_src.idle():
+                    await ClockCycles(env.dut.i_clk, 1)
+                await ClockCycles(env.dut.i_clk, rng.randint(1, 5))
+        self.hot = False
+
+    def hot_token(self):
+        live = [t for t in self.session.live if t % self.env.sets == self.hot_set]
+        if live and self.rng.random() < 0.04:
+            return self.rng.choice(live)
+        while True:
+            token = self.hot_set + self.rng.randrange(self.tokens.space // self.env.sets) * self.env.sets
+            if token not in self.session.live and token not in self.hot_tokens:
+                return token
+
+    def hot_order(self):
+        rng = self.rng
+        limits = self.instruments[self.hot_instrument]
+        price = self.refs[self.hot_instrument][0]
+        if rng.random() < 0.25:
+            price += rng.choice([-1, 1]) * (limits.collar + rng.randint(1, 20))
+        else:
+            price += rng.randint(-limits.collar, limits.collar)
+        token = self.hot_token()
+        self.hot_tokens.append(token)
+        side = rng.choice([SIDE_BUY, SIDE_SELL])
+        return order_bytes(rng, self.hot_account, self.hot_instrument, side, token, rng.randint(1, 30), price)
+
+    def hot_report(self):
+        """Report types in even shares on the live tokens of the hot set, and some that the gate drops as unknown."""
+        rng = self.rng
+        live = [t for t in self.session.live if t % self.env.sets == self.hot_set]
+        kind = rng.choice(list(ReportType))
+        if live and rng.random() > 0.15:
+            return self.session.report_for(rng.choice(live), kind)
+        # The newest order's own token lands before its commit or inside its install window.
+        if self.hot_tokens and rng.random() < 0.5:
+            token = self.hot_tokens[-1]
+        else:
+            token = self.hot_token()
+        return report_bytes(rng, kind, token, rng.randint(1, 20))
+
+    async def saturated_key(self, count):
+        """Restore the hot ledger entry as saturated under kill, then send orders to it with the reject stream
+        stalling now and then."""
+        env = self.env
+        rng = self.rng
+        account, instrument = self.hot_account, self.hot_instrument
+        await env.write_ok(Reg.CONTROL, 1)
+        await env.quiesce()
+        self.saturating = True
+        entry = env.model.ledger_entry(account, instrument)
+        position = entry.position & ((1 << 48) - 1)
+        words = [
+            position & 0xFFFFFFFF,
+            1 << 31 | position >> 32,
+            entry.open_buy & 0xFFFFFFFF,
+            entry.open_buy >> 32,
+            entry.open_sell & 0xFFFFFFFF,
+            entry.open_sell >> 32,
+        ]
+        await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
+        for i, word in enumerate(words):
+            await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, word)
+        await env.write_ok(Reg.LEDGER_WRITE, 0)
+        price = self.base_refs[instrument][0]
+        await env.ref_write(instrument, price)
+        self.refs[instrument] = (price, True, False)
+        await env.write_ok(Reg.CONTROL, 0)
+        env.order_src.clear_pause_generator()
+        env.order_src.pause = False
+        env.backpressure(rej=random_pauses(rng, 0.5))
+        for _ in range(count):
+            side = rng.choice([SIDE_BUY, SIDE_SELL])
+            await env.send_order(order_bytes(rng, account, instrument, side, self.tokens.fresh(), rng.randint(1, 20),
+                                             price))
+        await env.quiesce()
 
     # LIMIT COMMITS
 
@@ -449,8 +562,11 @@ async def random_mixed_traffic(dut):
         cocotb.start_soon(traffic.registers()),
     ]
     await traffic.orders(ORDERS)
+    await traffic.hot_phase(int(ORDERS * HOT_SHARE))
+    traffic.done = True
     for task in tasks:
         await task
+    await traffic.saturated_key(SATURATED_ORDERS)
     env.order_src.clear_pause_generator()
     env.order_src.pause = False
     env.outputs_ready()
@@ -472,9 +588,11 @@ async def random_mixed_traffic(dut):
     env.log.info("commits %s; orders and passes per bank epoch %s / %s", traffic.commit_kinds,
                  dict(sorted(traffic.epoch_orders.items())), dict(sorted(traffic.epoch_passes.items())))
     env.log.info("orders to unloaded accounts or instruments by code: %s", dict(traffic.idle_verdicts))
+    env.log.info("hot key (%d, %d) and set %d by code: %s; after saturation: %s", traffic.hot_account,
+                 traffic.hot_instrument, traffic.hot_set, dict(traffic.hot_codes), dict(traffic.saturated_codes))
     env.log.info("register rounds %s, CSR reads checked %d, BREADY low %d cycles, RREADY low %d cycles",
                  dict(traffic.register_rounds), stats.reads_checked, env.monitor.b_stalls, env.monitor.r_stalls)
-    missing = set(range(Reason.FRAMING, Reason.GLOBAL_RATE + 1)) - set(codes) - {Reason.OOT_FULL, Reason.LEDGER_SATURATED}
+    missing = set(range(Reason.FRAMING, Reason.GLOBAL_RATE + 1)) - set(codes)
     env.finish()
 
     assert len(env.forwarded) > ORDERS // 10, "too few orders passed for the traffic to mean much"
@@ -484,6 +602,9 @@ async def random_mixed_traffic(dut):
     assert traffic.idle_verdicts.get(0, 0) == 0, "an order on an unloaded account or instrument passed"
     assert sum(traffic.idle_verdicts.values()) > ORDERS // 100, f"unloaded targets: {dict(traffic.idle_verdicts)}"
     assert len(traffic.register_rounds) == 4, f"register rounds {dict(traffic.register_rounds)}"
+    assert traffic.hot_codes[0] and traffic.hot_codes[Reason.OOT_FULL], f"hot key: {dict(traffic.hot_codes)}"
+    assert traffic.saturated_codes == {Reason.LEDGER_SATURATED: SATURATED_ORDERS}, \
+        f"saturated key: {dict(traffic.saturated_codes)}"
     busy_epochs = [e for e, n in traffic.epoch_orders.items() if e is not None and n >= 40]
     idle_epochs = [e for e in busy_epochs if not traffic.epoch_passes.get(e)]
     assert not idle_epochs, f"no order passed in bank epochs {idle_epochs}"
