@@ -30,9 +30,11 @@ FULL_RUN = 3000
 BUDGET_CYCLES = 200000
 IDLE_SHARE = 0.06  # share of orders sent to unloaded accounts or instruments
 HOT_SHARE = 0.5  # orders of the hot phase, as a share of the main phase
+HOT_MINIMUM = 600  # so the short runs add to the interaction bins too
 HOT_WINDOW_LENGTH = 20
 HOT_GLOBAL_RATE = (64, 64)
-HOT_PAUSE = 0.45
+HOT_PAUSES = (0.6, 0.1)  # output pause probability in the two halves of the hot phase
+HOT_GAPS = 0.45  # share of hot orders followed by a gap
 SATURATED_ORDERS = 24
 
 OUTPUT_PHASES = [
@@ -119,7 +121,7 @@ class Traffic:
                 self.unloaded_accounts -= self.loading[0]
                 self.unloaded_instruments -= self.loading[1]
                 self.loading = (set(), set())
-        elif kind == "first_beat":
+        elif kind == "first_beat" and not self.saturating:
             self.epochs[item.seq] = self.epoch
             f = item.fields
             if f.account in self.unloaded_accounts or f.instrument in self.unloaded_instruments:
@@ -129,12 +131,14 @@ class Traffic:
             f = item.fields
             if (f.account, f.instrument) == (self.hot_account, self.hot_instrument):
                 (self.saturated_codes if self.saturating else self.hot_codes)[item.code] += 1
-            self.epoch_orders[epoch] += 1
+            if epoch is not None:
+                self.epoch_orders[epoch] += 1
             if item.seq in self.unloaded_orders:
                 self.unloaded_orders.discard(item.seq)
                 self.idle_verdicts[item.code] += 1
             if item.code == 0:
-                self.epoch_passes[epoch] += 1
+                if epoch is not None:
+                    self.epoch_passes[epoch] += 1
                 self.passed_accounts[f.account] += 1
                 self.passed_instruments[f.instrument] += 1
 
@@ -265,11 +269,19 @@ class Traffic:
             if self.rng.random() < 0.04:
                 halt = not halt
             if self.rng.random() < 0.5:
+                valid, halt = self.hot_flags(instrument, valid, halt)
                 await self.env.refp_write(instrument, price, valid, halt)
             else:
                 async with self.staging:
+                    valid, halt = self.hot_flags(instrument, valid, halt)
                     await self.env.ref_write(instrument, price, valid, halt)
             self.refs[instrument] = (price, valid, halt)
+
+    def hot_flags(self, instrument, valid, halt):
+        """The hot instrument keeps a valid, unhalted reference, so every bank epoch of the hot phase can pass."""
+        if self.hot and instrument == self.hot_instrument:
+            return True, False
+        return valid, halt
 
     async def kills(self):
         env = self.env
@@ -306,21 +318,26 @@ class Traffic:
         self.hot_instrument = rng.choice(usable)
         self.hot_account = rng.choice([a for a in self.accounts if a != 0] or self.accounts)
         self.hot_set = rng.randrange(env.sets)
+        self.hot = True
+        price = self.base_refs[self.hot_instrument][0]
+        async with self.staging:
+            await env.ref_write(self.hot_instrument, price)
+        self.refs[self.hot_instrument] = (price, True, False)
         await env.write_ok(Reg.WINDOW_LENGTH, HOT_WINDOW_LENGTH)
         await env.write_ok(Reg.GLOBAL_RATE, HOT_GLOBAL_RATE[0] | HOT_GLOBAL_RATE[1] << 16)
-        # Short random stalls, so an event's read and commit are split by a stall about half the time.
-        env.backpressure(fwd=random_pauses(rng, HOT_PAUSE), rej=random_pauses(rng, HOT_PAUSE))
         env.report_src.set_pause_generator(random_pauses(rng, 0.05))
-        self.hot = True
-        for _ in range(count):
-            while env.order_src.count() > 2:
-                await ClockCycles(env.dut.i_clk, 1)
-            await env.send_order(self.hot_order())
-            # A gap needs an empty source queue, or the source sends the next order back to back anyway.
-            if rng.random() < 0.5:
-                while not env.order_src.idle():
+        # Frequent short stalls in the first half and rare ones in the second, for the stalled and unstalled bins.
+        for pause in HOT_PAUSES:
+            env.backpressure(fwd=random_pauses(rng, pause), rej=random_pauses(rng, pause))
+            for _ in range(count // len(HOT_PAUSES)):
+                while env.order_src.count() > 2:
                     await ClockCycles(env.dut.i_clk, 1)
-                await ClockCycles(env.dut.i_clk, rng.randint(1, 5))
+                await env.send_order(self.hot_order())
+                # A gap needs an empty source queue, or the source sends the next order back to back anyway.
+                if rng.random() < HOT_GAPS:
+                    while not env.order_src.idle():
+                        await ClockCycles(env.dut.i_clk, 1)
+                    await ClockCycles(env.dut.i_clk, rng.randint(1, 5))
         self.hot = False
 
     def hot_token(self):
@@ -349,6 +366,9 @@ class Traffic:
         """Report types in even shares on the live tokens of the hot set, and some that the gate drops as unknown."""
         rng = self.rng
         live = [t for t in self.session.live if t % self.env.sets == self.hot_set]
+        # Hold back while fewer than two orders are live, so a closing report is often followed by another.
+        if len(live) < 2 and rng.random() < 0.7:
+            return None
         kind = rng.choice(list(ReportType))
         if live and rng.random() > 0.15:
             return self.session.report_for(rng.choice(live), kind)
@@ -562,7 +582,7 @@ async def random_mixed_traffic(dut):
         cocotb.start_soon(traffic.registers()),
     ]
     await traffic.orders(ORDERS)
-    await traffic.hot_phase(int(ORDERS * HOT_SHARE))
+    await traffic.hot_phase(max(int(ORDERS * HOT_SHARE), HOT_MINIMUM))
     traffic.done = True
     for task in tasks:
         await task
