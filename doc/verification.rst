@@ -108,12 +108,14 @@ asserts on top of that, and the parameter sets it runs on.
        rounds (staging read-back, out-of-range commands, unmapped, unaligned,
        read-only and write-only addresses, debug reads), a 40-cycle window and a
        small global bucket, all under phased random backpressure on both
-       outputs and on BREADY and RREADY. A hot phase of another 40% of that
-       number of orders follows, on one ledger key with every token in one
-       open-order set, with dense reports of even type shares on that set
-       (some for the newest order's own token), real gaps between orders and
-       short random stalls. Last, the hot entry is restored as saturated under
-       kill and 24 orders are sent to it with the reject stream stalling.
+       outputs and on BREADY and RREADY. A hot phase of half as many orders
+       again (at least 600) follows, on one ledger key with every token in one
+       open-order set and the reference held valid, with dense reports of even
+       type shares on that set (some for the newest order's own token), real
+       gaps between orders, and frequent short stalls in its first half and
+       rare ones in its second. Last, the hot entry is restored as saturated
+       under kill and 24 orders are sent to it with the reject stream
+       stalling.
      - more than a tenth of the orders pass, no order to an unloaded account or
        instrument passes and more than 1% go there, the first commit loads the
        top table entries, each bank epoch of 40 or more orders has a pass, all

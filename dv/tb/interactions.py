@@ -15,6 +15,7 @@ DISTANCES = (1, 2, 3, 4)
 ORDER_BEATS = 4
 RESULTS_FILE = "interactions.jsonl"
 HORIZON = 4096  # clock cycles kept for matching, longer than any stall of the tests
+CONTROL = int(Reg.CONTROL)
 
 # Ready cycles from the later event's table read to its commit (stages 5 and 4 to stage 7)
 READ_TO_COMMIT = {"ledger": 2, "set": 3}
@@ -108,7 +109,8 @@ class Interactions:
         self.kill_rises = []  # (cycle, source)
         self.kill_pin = 0
         self.kill_active = 0
-        self.windows = {}  # clock cycle -> window number
+        self.window_before = None  # (clock cycle, window number) of the cycle before the one being sampled
+        self.window_next = None
         self.fills = {}  # accept cycle -> [(key, commit index, kind)]
         self.orders = {}  # first-beat cycle -> [(key, commit index, kind)]
         self.emptied = {}  # account or "global" -> (commit index, stage-4 window)
@@ -180,8 +182,8 @@ class Interactions:
             self.emptied[bucket] = (record.slot, window)
             if model.win_w > window:
                 self.hits[f"rate_rollover {name}_in_flight"] += 1
-            before = self.windows.get(record.cycle - 1)
-            if before is not None and model.win_w > before:
+            before = self.window_before
+            if before is not None and before[0] == record.cycle - 1 and model.win_w > before[1]:
                 self.hits[f"rate_rollover {name}_at_commit"] += 1
 
     # PORTS AND REGISTERS
@@ -197,11 +199,12 @@ class Interactions:
 
     def _on_sample(self, s):
         model = self.model
-        cycle = model.cycle
-        self.windows[cycle + 1] = model.win_w
-        self.windows.pop(cycle - HORIZON, None)
-        if not s.rst_n:
+        if not s.rst_n or not model.init_done:
             return
+        cycle = model.cycle
+        # The model has already stepped its window counter to the next cycle.
+        self.window_before = self.window_next
+        self.window_next = (cycle + 1, model.win_w)
 
         # reject stream
         if s.rej_valid:
@@ -212,7 +215,7 @@ class Interactions:
                 self.reject_stalled = True
 
         # kill switch
-        register = model.regs[Reg.CONTROL] & 1
+        register = model.regs[CONTROL] & 1
         active = s.kill | register
         if active and not self.kill_active:
             self.kill_rises.append((cycle, "pin" if s.kill and not self.kill_pin else "register"))
