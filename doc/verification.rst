@@ -827,6 +827,43 @@ The checker fails if one of them is hit.
        most two older reports waiting. They take slots t and t + 1, so the
        report takes slot t + 1 or t + 2, ahead of the order's slot t + 3.
 
+Results
+~~~~~~~
+
+``make coverage`` over the five default sets merged 11 results files (test_random
+on all five sets, test_stateful on small and on the three corner sets, and
+test_review on small and default) and found every reachable bin hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Reachable
+     - Hit
+   * - ledger pairs
+     - 512
+     - 368
+     - 368
+   * - set pairs
+     - 512
+     - 488
+     - 488
+   * - reject stream
+     - 42
+     - 42
+     - 42
+   * - corner cases
+     - 22
+     - 21
+     - 21
+
+Note that the margin is thin. The fewest hits of a bin were 3, for
+commit_mid_burst edge and for a reject report followed by another reject report
+one slot later with a stall, in both groups. A change to the random stimulus
+can therefore empty a bin, and the target then fails until the stimulus is
+steered again.
+
 What is not checked
 -------------------
 

@@ -21,8 +21,6 @@ from cocotbext.axi import (
 )
 
 from model.gate import AcctLimits, Cycle, GateModel, InstLimits
-from tb.interactions import RESULTS_FILE as INTERACTIONS_FILE
-from tb.interactions import Interactions
 from model.records import (
     ACCT_DATA_WORDS,
     BEAT_BYTES,
@@ -41,6 +39,8 @@ from model.records import (
     beats_to_bytes,
     reject_beat,
 )
+from tb.interactions import RESULTS_FILE as INTERACTIONS_FILE
+from tb.interactions import Interactions
 
 CLOCK_NS = 4
 ERROR_LOG_LIMIT = 40

@@ -13,6 +13,8 @@ from model.records import (
     INST_DATA_WORDS,
     LEDGER_DATA_WORDS,
     MASK16,
+    MASK32,
+    MASK48,
     OOT_WAYS,
     OOT_WORDS_PER_WAY,
     SIDE_BUY,
@@ -372,7 +374,7 @@ class Traffic:
         kind = rng.choice(list(ReportType))
         if live and rng.random() > 0.15:
             return self.session.report_for(rng.choice(live), kind)
-        # The newest order's own token lands before its commit or inside its install window.
+        # The newest order's own token usually lands before its commit or inside its install window.
         if self.hot_tokens and rng.random() < 0.5:
             token = self.hot_tokens[-1]
         else:
@@ -389,13 +391,13 @@ class Traffic:
         await env.quiesce()
         self.saturating = True
         entry = env.model.ledger_entry(account, instrument)
-        position = entry.position & ((1 << 48) - 1)
+        position = entry.position & MASK48
         words = [
-            position & 0xFFFFFFFF,
+            position & MASK32,
             1 << 31 | position >> 32,
-            entry.open_buy & 0xFFFFFFFF,
+            entry.open_buy & MASK32,
             entry.open_buy >> 32,
-            entry.open_sell & 0xFFFFFFFF,
+            entry.open_sell & MASK32,
             entry.open_sell >> 32,
         ]
         await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
