@@ -40,6 +40,8 @@ from model.records import (
     reject_beat,
 )
 from tb.commits import CommitMonitor, gate_level
+from tb.interactions import RESULTS_FILE as INTERACTIONS_FILE
+from tb.interactions import Interactions
 
 CLOCK_NS = 4
 ERROR_LOG_LIMIT = 40
@@ -144,6 +146,8 @@ class Monitor:
             if self.env.commits is not None:
                 self.env.commits.sample(s.rst_n)
             self.env.ready_log.append((model.cycle, model.ready_index))
+            for hook in self.env.sample_hooks:
+                hook(s)
             for hook in self.env.cycle_hooks:
                 hook(model.cycle)
             self.env._tick()
@@ -220,6 +224,8 @@ class Env:
         self.write_log = []  # (BVALID cycle, address, response, cycle both handshakes were done)
         self.ready_log = deque(maxlen=8192)  # (cycle, ready cycles counted after it)
         self.cycle_hooks = []  # called with the cycle number in the settled phase of every cycle
+        self.sample_hooks = []  # called with the port sample of every cycle, after the model has stepped
+        self.interactions = Interactions(self)
 
         # Hold reset before the first edge, because the assertions sample the random initial state otherwise.
         dut.i_rst_n.value = Immediate(0)
@@ -691,6 +697,7 @@ class Env:
         record.update(self.results)
         with open(path, "a") as stream:
             stream.write(json.dumps(record) + "\n")
+        self.interactions.write(os.path.join(os.path.dirname(path), INTERACTIONS_FILE), record["module"])
 
 
 def random_pauses(rng, probability):
