@@ -756,6 +756,9 @@ What is not checked
   by the unit benches, and at the top level a wrong state shows only through
   a later verdict.
 - Only the smoke and throughput tests run on the max set.
+- A LEDGER_DATA write that meets the load of a ledger debug read is not
+  checked byte by byte. The model stops checking the data registers until the
+  next read completes.
 - The macro tiles are run only by the smoke test at two sizes, and their
   coverage is not measured.
 - Each mutant is run against one test on the small set only.
