@@ -436,7 +436,7 @@ def main():
         if not coverage_files:
             print("  none written")
 
-    # A listed failure counts as neither passed nor failed; a skip or a run that left no result fails
+    # A listed failure counts as neither, and a skip or a missing result counts as failed
     known_count = sum(row[2] in ("KNOWN FAIL", "KNOWN SKIP") for row in rows)
     passed = sum(row[2] in ("PASS", "UNEXPECTED PASS") for row in rows)
     failed = len(rows) - passed - known_count

@@ -214,7 +214,7 @@ def main():
     if failures:
         print("mutants failed: " + ", ".join(failures))
 
-    # Killed, proved equivalent or waived (at most MAX_WAIVED) is a pass; anything else fails
+    # Killed, proved equivalent or waived (at most MAX_WAIVED) is a pass, anything else a failure
     waivers = sum(row["result"] == "survived" and row["note"].startswith("waived") for row in chosen)
     passed = counts["killed"] + counts["equivalent"] + min(waivers, MAX_WAIVED)
     failed = len(chosen) - passed
