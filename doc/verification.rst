@@ -607,18 +607,18 @@ The latest runs gave these results.
 
    * - Run
      - Result
-   * - ``make coverage``, top level
-     - model self-tests and 60 test runs over the five default sets pass
-   * - ``make coverage``, unit benches
+   * - ``make test``, top level
+     - model self-tests and 68 test runs over the six sets pass
+   * - ``make test``, unit benches
      - 14 of 14 pass
+   * - ``make coverage``
+     - 6 of 6 checks pass
    * - ``make test-macros``
      - 2 of 2 pass
-   * - ``dv/run.py --sets max``
-     - model self-tests, test_smoke and test_throughput pass
    * - ``make mutants``
-     - 30 of 30 killed, in about 16 minutes one at a time
+     - 30 of 30 killed, in 9 minutes four at a time
 
-dv/run.py measured these targets in the coverage run.
+dv/run.py measured these targets in the same ``make test`` run.
 
 .. list-table::
    :header-rows: 1
@@ -628,13 +628,13 @@ dv/run.py measured these targets in the coverage run.
      - Measured
    * - latency in ready cycles
      - 12
-     - 12 for all 6412 passed and 13469 rejected orders
-   * - sustained order rate, small and default
+     - 12 for all 7956 passed and 13513 rejected orders
+   * - sustained order rate, small, default and max
      - 0.25 per cycle
-     - 1500 orders in 6002 cycles, with 0.25 reports per cycle
+     - 1500 orders in 6002 cycles on each, with 0.25 reports per cycle
    * - order tready low with both outputs ready
      - never
-     - 0 of 194018 cycles
+     - 0 of 223654 cycles
 
 Test counts and CI time
 -----------------------
@@ -665,6 +665,38 @@ adds one failure, and so do a failed install and a missing tool. The script
 exits non-zero when anything failed. Logs of each target are kept in
 build/ci.
 
+CI aims at half an hour. We ran .ci/run on a clean clone with an empty HOME,
+on an 8-core machine shared with other jobs at a load average between 7 and
+19. It took 31 minutes and ended with 138 passed, 0 failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Checks
+     - Time
+   * - lint
+     - 1
+     - 15 s
+   * - elab
+     - 1
+     - 2 s
+   * - test
+     - 83 (14 unit, 69 top level)
+     - 957 s
+   * - coverage
+     - 6
+     - 1 s
+   * - formal
+     - 17
+     - 325 s
+   * - mutants
+     - 30
+     - 542 s
+
+An earlier run at a load average of up to 23 took 37 minutes. There the two
+bounded open-order proofs reached their 400 s time-out and counted as failed.
+
 Coverage
 --------
 
@@ -690,9 +722,8 @@ runner left no data or data older than an RTL file, or when the merge fails.
 Without ``--no-run``, check.py runs both runners itself first. Annotated sources are written
 to the build folder.
 
-The figures below come from ``make coverage`` over the five default sets and
-both unit configurations, 37 data files in all. The run took about 8 minutes
-with fresh builds.
+The figures below come from the CI run above, over the six sets and both
+unit configurations, 39 data files in all.
 
 .. list-table::
    :header-rows: 1
@@ -704,8 +735,8 @@ with fresh builds.
      - 148 of 148
      - 36 of 36
    * - prg_csr.sv
-     - 343 of 343
-     - 128 of 128
+     - 367 of 367
+     - 138 of 138
    * - prg_egress.sv
      - 41 of 41
      - 13 of 13
@@ -733,11 +764,15 @@ with fresh builds.
    * - prg_ref.sv
      - 131 of 131
      - 65 of 65
+   * - prg_top.sv
+     - 0 of 2
+     - none
    * - total
-     - 1153 of 1153 (100.0%)
-     - 439 of 439 (100.0%)
+     - 1177 of 1179 (99.8%)
+     - 449 of 449 (100.0%)
 
-prg_top.sv and prg_pkg.sv contain no coverage points. The macro side of the
+prg_pkg.sv contains no coverage points. The two lines of prg_top.sv are not
+reached by any test and have no exclusion yet. The macro side of the
 RAM wrappers is not compiled in these runs, and the models in rtl/asap7 are
 not counted, so they have no figure.
 
