@@ -105,7 +105,8 @@ asserts on top of that, and the parameter sets it runs on.
        type with malformed and unknown ones, side-port and REF_WRITE updates,
        kill pin, CONTROL.KILL and ACCOUNT_KILL pulses, limit commits with and
        without new records (some followed at once by a table command), register
-       rounds (staging read-back, out-of-range commands, unmapped, unaligned,
+       rounds (staging read-back with half the writes on a random strobe,
+       out-of-range commands, unmapped, unaligned,
        read-only and write-only addresses, debug reads), a 40-cycle window and a
        small global bucket, all under phased random backpressure on both
        outputs and on BREADY and RREADY
