@@ -60,6 +60,7 @@ BUILD_ARGS = [
     "--x-initial",
     "unique",
     "-Wno-fatal",
+    "-Werror-USERFATAL",
     "-Wno-lint",
     "-Wno-style",
     "-O3",
@@ -93,7 +94,8 @@ def rtl_sources(rtl):
 
 def build_stamp(rtl, params, args):
     digest = hashlib.sha256(repr((sorted(params.items()), args)).encode())
-    for path in rtl_sources(rtl) + [rtl / "prg.f"]:
+    configs = [Path(arg) for arg in args if arg.endswith(".vlt")]
+    for path in rtl_sources(rtl) + [rtl / "prg.f"] + configs:
         digest.update(str(path).encode())
         digest.update(path.read_bytes())
     return digest.hexdigest()

@@ -95,6 +95,9 @@ def main():
 
     for error in errors:
         print(f"ERROR: {error}")
+    failed_groups = sum(1 for group in TABLE_GROUPS if empty[group])
+    other_errors = len(errors) - failed_groups
+    print(f"{len(TABLE_GROUPS) - failed_groups} passed, {failed_groups + (1 if other_errors else 0)} failed")
     return 1 if errors else 0
 
 

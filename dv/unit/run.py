@@ -46,6 +46,7 @@ BUILD_ARGS = [
     "--x-initial",
     "unique",
     "-Wno-fatal",
+    "-Werror-USERFATAL",
 ]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
