@@ -144,3 +144,67 @@ Second review
      - A hold register for the stage where the data arrives; the next stage
        loads only on advance.
      - test_review.stall_between_read_and_use
+
+Findings after the first release candidate
+------------------------------------------
+
+These cases came from reading the finished block against the requirements.
+They changed the register interface, the parameter handling and the
+verification, so each was worked through the specification the same way before
+the change was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A processor's byte store to CONTROL or to a staging register overwrote
+       the other three bytes, because WSTRB was ignored.
+     - high
+     - Read-write registers change only the strobed bytes. A command written
+       with a strobe other than 0xF answers SLVERR and has no effect. A read-only
+       register ignores every strobe.
+     - test_registers.byte_lanes_of_read_write_registers,
+       test_registers.command_strobes_refused,
+       test_registers.zero_and_read_only_strobes, strobed staging writes in
+       test_random.random_mixed_traffic
+   * - A ledger debug read that loads LEDGER_DATA in the cycle a strobed write
+       to LEDGER_DATA takes effect had no defined result.
+     - low
+     - The strobed bytes take the written value and the others the loaded
+       value, as stated in the interface specification.
+     - prg_csr assertions only; the model does not check this cycle byte by
+       byte (listed in the test plan)
+   * - A build with ACCOUNTS, INSTRUMENTS or OPEN_ORDERS outside its range or
+       not a power of two elaborated silently and computed wrong index widths.
+     - medium
+     - prg_top stops elaboration with a message naming the parameter and its
+       range. Simulation builds treat that message as an error.
+     - ``make lint`` (lint-params, one bad value of each parameter in
+       Verilator, slang and Yosys)
+   * - Ledger and open-order state was compared with the model only at quiet
+       points, so a wrong write that a later write repaired went unseen at the
+       top level.
+     - medium
+     - A commit monitor compares every ledger and open-order write with the
+       model's commit record, through the observation points in the design
+       notes.
+     - every top-level test (per-event compare counts in the test plan)
+   * - The first mutant draw labelled rows control or data by a name
+       heuristic, and the random traffic reached the forwarding, hold and
+       refresh logic least.
+     - low
+     - Rows are labelled by reading each line, and a second draw of 30 is
+       weighted to that logic.
+     - ``make mutants`` (60 rows, 59 killed, one waived)
+   * - The open-order proofs were bounded at depths 19 and 16, so a deeper
+       ownership fault could be missed, and no proof covered ledger
+       forwarding.
+     - medium
+     - Unbounded k-induction proofs of row forwarding by set, tag ownership
+       and token tracking, and of ledger forwarding for one watched key.
+     - ``make formal`` (prg_oot/prove, prg_ledger/prove and their wide
+       variants)
