@@ -145,13 +145,12 @@ Second review
        loads only on advance.
      - test_review.stall_between_read_and_use
 
-Findings after the first release candidate
-------------------------------------------
+Later findings
+--------------
 
 These cases came from reading the finished block against the requirements.
-They changed the register interface, the parameter handling and the
-verification, so each was worked through the specification the same way before
-the change was made.
+The fixes changed the register interface, the parameter handling and the
+verification, and the specification was changed before the RTL.
 
 .. list-table::
    :header-rows: 1
