@@ -560,21 +560,29 @@ Where requests meet
 Registers
 ---------
 
-All registers are 32 bits at 4-byte aligned addresses. A write to a
-read-write register changes only the bytes whose WSTRB bit is set, and the
-other bytes keep their value. A write to a read-write register with no WSTRB
-bit set answers OKAY and changes nothing. The write-only registers are the
-commands, and a command must be written with all four WSTRB bits set. Any other
-strobe pattern answers SLVERR and does nothing. A write takes effect in the
-cycle in which BVALID is first asserted for it: register fields hold the new
-value from that cycle, and commands are performed in that cycle, so a table
-write is visible to reads from the next cycle and COMMIT changes the bank for
-orders whose first beat is accepted from the next cycle. Unmapped and unaligned
-addresses answer SLVERR, reads with zero data. A write to a read-only register
-answers OKAY and has no effect whatever its strobes, and a read of a write-only
-register returns zero with OKAY. Bits outside the defined fields of STATUS,
-CONFIG, the counters and the data registers read as zero. The port never stalls
-a transfer because of traffic or a busy table.
+All registers are 32 bits at 4-byte aligned offsets. The port selects the
+register from address bits [11:2] and ignores bits [1:0] on reads and writes,
+so a manager that puts the address of the first strobed byte on AWADDR (a byte
+store to 0x00E, for example) reaches the register at 0x00C, and the strobes
+alone choose the bytes. A read always returns the whole register.
+
+A write to a read-write register changes only the bytes whose WSTRB bit is
+set, and the other bytes keep their value. A write to a read-write register
+with no WSTRB bit set answers OKAY and changes nothing. The write-only
+registers are the commands, and a command must be written with all four WSTRB
+bits set. Any other strobe pattern answers SLVERR and does nothing. A write
+takes effect in the cycle in which BVALID is first asserted for it: register
+fields hold the new value from that cycle, and commands are performed in that
+cycle, so a table write is visible to reads from the next cycle and COMMIT
+changes the bank for orders whose first beat is accepted from the next cycle.
+
+Unmapped addresses answer SLVERR, reads with zero data. A write to a read-only
+register answers OKAY and has no effect whatever its strobes, and a read of a
+write-only register returns zero with OKAY. In every register, bits outside
+the fields in the table below are not stored and read as zero, and so do the
+kill bits of accounts at or above ACCOUNTS. Range checks of commands look only
+at the fields. The port never stalls a transfer because of traffic or a busy
+table.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +620,7 @@ a transfer because of traffic or a busy table.
    * - 0x018
      - WINDOW_LENGTH
      - RW
-     - window length in cycles, reset value 36000
+     - [31:0] window length in cycles, reset value 36000
    * - 0x01C
      - GLOBAL_RATE
      - RW
@@ -620,11 +628,11 @@ a transfer because of traffic or a busy table.
    * - 0x020
      - COMMIT
      - WO
-     - any write swaps the limit banks
+     - a write with WSTRB 0xF swaps the limit banks
    * - 0x024
      - COUNTER_CLEAR
      - WO
-     - any write clears every counter
+     - a write with WSTRB 0xF clears every counter
    * - 0x030, 0x034
      - TIME_LO, TIME_HI
      - RO
@@ -654,7 +662,7 @@ a transfer because of traffic or a busy table.
    * - 0x070
      - REF_PRICE
      - RW
-     - staged reference price (signed ticks)
+     - [31:0] staged reference price (signed ticks)
    * - 0x074
      - REF_FLAGS
      - RW
@@ -670,11 +678,12 @@ a transfer because of traffic or a busy table.
    * - 0x084
      - LEDGER_READ
      - WO
-     - any write starts a debug read of the entry at LEDGER_KEY
+     - a write with WSTRB 0xF starts a debug read of the entry at LEDGER_KEY
    * - 0x088
      - LEDGER_WRITE
      - WO
-     - any write restores the entry at LEDGER_KEY from LEDGER_DATA
+     - a write with WSTRB 0xF restores the entry at LEDGER_KEY from
+       LEDGER_DATA
    * - 0x08C
      - DEBUG_STATUS
      - RO
@@ -687,11 +696,11 @@ a transfer because of traffic or a busy table.
    * - 0x0B0
      - OOT_SET
      - RW
-     - set index
+     - [31:0] set index
    * - 0x0B4
      - OOT_READ
      - WO
-     - any write starts a debug read of the set at OOT_SET
+     - a write with WSTRB 0xF starts a debug read of the set at OOT_SET
    * - 0x100 to 0x13C
      - OOT_DATA
      - RO
@@ -769,7 +778,10 @@ Debug reads and restore
 
 A debug read takes the table's read port in a cycle the pipeline leaves free,
 then sets its DEBUG_STATUS bit and loads its data registers. Starting a read
-clears its bit. It completes within 16 cycles while the gate is out of reset.
+clears its bit. A read takes its key or set from LEDGER_KEY or OOT_SET as they
+are in the cycle before its BVALID, so a later write to those registers only
+affects the next read. It completes within 16 cycles while the gate is out of
+reset.
 Its data may lag the commit sequence by up to four slots, because it reads the
 table without forwarding. A way that holds no live order reads as zero in every
 field.
