@@ -172,6 +172,10 @@ module prg_csr
   } write_select_t;
 
   // ADDRESS BLOCKS
+  function automatic logic [CSR_ADDR_W-1:0] word_address(input logic [WORD_INDEX_W-1:0] word);
+    return {word, WORD_BYTES_W'(0)};
+  endfunction
+
   function automatic logic [WORD_INDEX_W-1:0] block_word(input logic [CSR_ADDR_W-1:0] address,
                                                          input logic [CSR_ADDR_W-1:0] base);
     return WORD_INDEX_W'((address - base) >> WORD_BYTES_W);
@@ -179,9 +183,7 @@ module prg_csr
 
   function automatic logic in_block(input logic [CSR_ADDR_W-1:0] address,
                                     input logic [CSR_ADDR_W-1:0] base, input int unsigned words);
-    logic [CSR_ADDR_W-1:0] offset;
-    offset = address - base;
-    return (offset[WORD_BYTES_W-1:0] == '0) && (32'(offset[CSR_ADDR_W-1:WORD_BYTES_W]) < words);
+    return 32'(block_word(address, base)) < words;
   endfunction
 
   // BYTE MERGE
@@ -430,7 +432,7 @@ module prg_csr
 
   always_ff @(posedge i_clk) begin
     if (aw_accept) begin
-      aw_addr_r <= i_csr_awaddr;
+      aw_addr_r <= word_address(i_csr_awaddr[CSR_ADDR_W-1:WORD_BYTES_W]);
     end
     if (w_accept) begin
       w_data_r        <= i_csr_wdata;
@@ -713,6 +715,7 @@ module prg_csr
   logic counter_hit;
   word_t time_high_r;
   logic [WINDOW_W-CSR_DATA_W-1:0] window_high_r;
+  logic [CSR_ADDR_W-1:0] read_address;
   word_t read_data;
   logic read_mapped;
 
@@ -736,6 +739,7 @@ module prg_csr
     debug_status_word[DEBUG_OOT_DONE]    = oot_read_done_r;
   end
 
+  assign read_address = word_address(i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W]);
   assign inst_words   = inst_to_words(inst_data_r);
   assign acct_words   = acct_to_words(acct_data_r);
   assign ledger_words = ledger_to_words(ledger_data_r);
@@ -744,14 +748,14 @@ module prg_csr
   always_comb begin
     counter_hit   = 1'b1;
     counter_index = '0;
-    if (in_block(i_csr_araddr, CSR_REJECTED0, REASON_COUNT)) begin
-      counter_index = COUNTER_INDEX_W'(block_word(i_csr_araddr, CSR_REJECTED0));
-    end else if (in_block(i_csr_araddr, CSR_REPORTS1, REPORT_COUNTERS)) begin
+    if (in_block(read_address, CSR_REJECTED0, REASON_COUNT)) begin
+      counter_index = COUNTER_INDEX_W'(block_word(read_address, CSR_REJECTED0));
+    end else if (in_block(read_address, CSR_REPORTS1, REPORT_COUNTERS)) begin
       counter_index = COUNTER_INDEX_W'(COUNTER_REPORT0) +
-          COUNTER_INDEX_W'(block_word(i_csr_araddr, CSR_REPORTS1));
-    end else if (in_block(i_csr_araddr, CSR_UNKNOWN_TOKEN, MISC_COUNTERS)) begin
+          COUNTER_INDEX_W'(block_word(read_address, CSR_REPORTS1));
+    end else if (in_block(read_address, CSR_UNKNOWN_TOKEN, MISC_COUNTERS)) begin
       counter_index = COUNTER_INDEX_W'(COUNTER_UNKNOWN_TOKEN) +
-          COUNTER_INDEX_W'(block_word(i_csr_araddr, CSR_UNKNOWN_TOKEN));
+          COUNTER_INDEX_W'(block_word(read_address, CSR_UNKNOWN_TOKEN));
     end else begin
       counter_hit = 1'b0;
     end
@@ -760,7 +764,7 @@ module prg_csr
   always_comb begin
     read_data   = '0;
     read_mapped = 1'b1;
-    case (i_csr_araddr)
+    case (read_address)
       CSR_ID: read_data = BLOCK_ID;
       CSR_CONFIG: read_data = config_word;
       CSR_STATUS: read_data = status_word;
@@ -786,14 +790,14 @@ module prg_csr
           CSR_LEDGER_READ, CSR_LEDGER_WRITE, CSR_OOT_READ: begin
       end
       default: begin
-        if (in_block(i_csr_araddr, CSR_INST_DATA0, INST_DATA_WORDS)) begin
-          read_data = inst_words[block_word(i_csr_araddr, CSR_INST_DATA0)];
-        end else if (in_block(i_csr_araddr, CSR_ACCT_DATA0, ACCT_DATA_WORDS)) begin
-          read_data = acct_words[block_word(i_csr_araddr, CSR_ACCT_DATA0)];
-        end else if (in_block(i_csr_araddr, CSR_LEDGER_DATA0, LEDGER_DATA_WORDS)) begin
-          read_data = ledger_words[block_word(i_csr_araddr, CSR_LEDGER_DATA0)];
-        end else if (in_block(i_csr_araddr, CSR_OOT_DATA0, OOT_WORDS)) begin
-          read_data = oot_words[block_word(i_csr_araddr, CSR_OOT_DATA0)];
+        if (in_block(read_address, CSR_INST_DATA0, INST_DATA_WORDS)) begin
+          read_data = inst_words[block_word(read_address, CSR_INST_DATA0)];
+        end else if (in_block(read_address, CSR_ACCT_DATA0, ACCT_DATA_WORDS)) begin
+          read_data = acct_words[block_word(read_address, CSR_ACCT_DATA0)];
+        end else if (in_block(read_address, CSR_LEDGER_DATA0, LEDGER_DATA_WORDS)) begin
+          read_data = ledger_words[block_word(read_address, CSR_LEDGER_DATA0)];
+        end else if (in_block(read_address, CSR_OOT_DATA0, OOT_WORDS)) begin
+          read_data = oot_words[block_word(read_address, CSR_OOT_DATA0)];
         end else if (counter_hit) begin
           read_data = counter_r[counter_index];
         end else begin
@@ -829,10 +833,10 @@ module prg_csr
       end
 
       // Reading the low half holds the high half for a later read.
-      if (read_accept && i_csr_araddr == CSR_TIME_LO) begin
+      if (read_accept && read_address == CSR_TIME_LO) begin
         time_high_r <= i_time[TIME_W-1:CSR_DATA_W];
       end
-      if (read_accept && i_csr_araddr == CSR_WINDOW_LO) begin
+      if (read_accept && read_address == CSR_WINDOW_LO) begin
         window_high_r <= i_window[WINDOW_W-1:CSR_DATA_W];
       end
     end
@@ -924,6 +928,52 @@ module prg_csr
         window_length_r[lane*8+:8]
     ));
   end
+
+  // Bits [1:0] of an address never change the answer, so an access is answered like the
+  // previous access to the same word. Commands are left out because their refusals
+  // depend on state.
+  logic [WORD_INDEX_W-1:0] write_word_r;
+  logic [WORD_INDEX_W-1:0] last_write_word_r;
+  logic last_write_plain_r;
+  logic [WORD_INDEX_W-1:0] last_read_word_r;
+  logic last_read_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_word_r       <= '0;
+      last_write_word_r  <= '0;
+      last_write_plain_r <= 1'b0;
+      last_read_word_r   <= '0;
+      last_read_seen_r   <= 1'b0;
+    end else begin
+      if (aw_accept) begin
+        write_word_r <= i_csr_awaddr[CSR_ADDR_W-1:WORD_BYTES_W];
+      end
+      if (perform) begin
+        last_write_word_r  <= write_word_r;
+        last_write_plain_r <= !write_command;
+      end
+      if (read_accept) begin
+        last_read_word_r <= i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W];
+        last_read_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  write_answered_by_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      perform && !write_command && last_write_plain_r && write_word_r == last_write_word_r
+      |=> o_csr_bresp == $past(
+      bresp_r
+  ));
+
+  read_answered_by_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_accept && last_read_seen_r
+      && i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W] == last_read_word_r
+      |=> o_csr_rresp == $past(
+      rresp_r
+  ));
 
   no_command_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) command_pulses != '0 |-> i_init_done);
