@@ -14,6 +14,7 @@ from .records import (
     FULL_STROBE,
     ID_VALUE,
     INST_DATA_WORDS,
+    LEDGER_DATA_FIELDS,
     LEDGER_DATA_WORDS,
     MASK16,
     MASK32,
@@ -42,6 +43,7 @@ from .records import (
     reports_counter,
     strobe_mask,
     to_signed,
+    word_address,
 )
 
 LATENCY = 12
@@ -54,6 +56,8 @@ REPORT_SLOT_BOUND = 3
 REFILL_WINDOWS_MAX = 65535
 INIT_SLACK = 64
 STATUS_SETTLE = 4
+STATUS_FIELDS = 0x1F
+DEBUG_STATUS_FIELDS = DEBUG_LEDGER_DONE | DEBUG_OOT_DONE
 
 POSITION_MAX = (1 << 47) - 1
 POSITION_MIN = -(1 << 47)
@@ -1129,13 +1133,14 @@ class GateModel:
     # REGISTER WRITES
 
     def _csr_write(self, address, data, resp, strobe=FULL_STROBE):
+        address = word_address(address)
         allowed, action = self._write_decision(address, data, strobe)
         stored = self._stored(address)
         if stored is not None:
-            written = self._merge(stored, data, strobe)
+            written = self._merge(stored, data, strobe) & self._field_mask(address)
             for pending in self.pending_reads:
                 if pending.address == address:
-                    pending.alternatives.append(written & self._data_field_mask(address))
+                    pending.alternatives.append(written)
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
             self.error(f"CSR write {address:#05x} <= {data:#010x}: response {resp}, expected {names}")
@@ -1156,7 +1161,7 @@ class GateModel:
         """Present value of a read-write register, or None for any other address."""
         if address in self.regs:
             return self.regs[address]
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
             return self.ledger_data[(address - Reg.LEDGER_DATA0) // 4]
         return None
 
@@ -1164,13 +1169,14 @@ class GateModel:
         regs = self.regs
         init = self.command_init_done()
         judged = self.cycle - 1
+        field = self._field_mask(address)
         if address in regs:
-            return OKAY_ONLY, lambda: regs.__setitem__(address, self._merge(regs[address], data, strobe))
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
+            return OKAY_ONLY, lambda: regs.__setitem__(address, self._merge(regs[address], data, strobe) & field)
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
 
             def store():
                 word = (address - Reg.LEDGER_DATA0) // 4
-                self.ledger_data[word] = self._merge(self.ledger_data[word], data, strobe)
+                self.ledger_data[word] = self._merge(self.ledger_data[word], data, strobe) & field
                 if self.debug_running(DEBUG_LEDGER_DONE, self.cycle) is not False:
                     self.ledger_data_known = False
                     self.ledger_data_fresh.discard(word)
@@ -1337,7 +1343,7 @@ class GateModel:
         )
         if address in fixed or address in self.counters:
             return True
-        return Reg.OOT_DATA <= address < Reg.OOT_DATA + 4 * OOT_WAYS * OOT_WORDS_PER_WAY and address % 4 == 0
+        return Reg.OOT_DATA <= address < Reg.OOT_DATA + 4 * OOT_WAYS * OOT_WORDS_PER_WAY
 
     def _write_only(self, address):
         commands = (
@@ -1352,15 +1358,8 @@ class GateModel:
         )
         return address in commands
 
-    def _data_field_mask(self, address):
-        """Bits that a data register keeps; the rest read as zero."""
-        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
-            return MASK16
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
-            return [MASK32, 1 << 31 | MASK16, MASK32, MASK16, MASK32, MASK16][(address - Reg.LEDGER_DATA0) // 4]
-        return MASK32
-
-    def _rw_mask(self, address):
+    def _field_mask(self, address):
+        """Bits that a read-write register stores; the rest are dropped on write and read as zero."""
         if address == Reg.CONTROL:
             return 0x1
         if address == Reg.ACCOUNT_KILL_LO:
@@ -1371,11 +1370,14 @@ class GateModel:
             return 0x3
         if address == Reg.LEDGER_KEY:
             return 0xFFFFFF
-        if address == Reg.OOT_SET:
-            return self.sets - 1
+        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
+            return MASK16
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
+            return LEDGER_DATA_FIELDS[(address - Reg.LEDGER_DATA0) // 4]
         return MASK32
 
     def _csr_read_issue(self, address):
+        address = word_address(address)
         start = None
         if address == Reg.DEBUG_STATUS:
             start = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
@@ -1420,12 +1422,9 @@ class GateModel:
     def _read_rule(self, address):
         """Return a function of the issue cycle giving (values, mask, responses), or None if volatile."""
         ok = OKAY_ONLY
-        if address in (Reg.INST_DATA0 + 12, Reg.INST_DATA0 + 20):
-            value = self.regs[address] & self._data_field_mask(address)
-            return lambda issue: ([value], MASK32, ok)
         if address in self.regs:
             value = self.regs[address]
-            return lambda issue: ([value], self._rw_mask(address), ok)
+            return lambda issue: ([value], MASK32, ok)
         if address == Reg.ID:
             return lambda issue: ([ID_VALUE], MASK32, ok)
         if address == Reg.CONFIG:
@@ -1434,7 +1433,7 @@ class GateModel:
                 | (self.instruments.bit_length() - 1) << 8
                 | (self.open_orders.bit_length() - 1) << 16
             )
-            return lambda issue: ([value], 0xFFFFFF, ok)
+            return lambda issue: ([value], MASK32, ok)
         if address == Reg.TIME_LO:
             lower = self.time
             return lambda issue: (
@@ -1450,14 +1449,14 @@ class GateModel:
             return lambda issue: ([v & MASK32 for v in range(lower, self.win_w + 1)], MASK32, ok)
         if address == Reg.WINDOW_HI:
             latch = self.window_latch
-            return lambda issue: None if latch is None else ([latch >> 32], MASK16, ok)
+            return lambda issue: None if latch is None else ([latch >> 32], MASK32, ok)
         if address == Reg.STATUS:
             return self._status_rule()
         if address == Reg.DEBUG_STATUS:
             return self._debug_status_rule()
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS and address % 4 == 0:
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
             return self._ledger_data_rule((address - Reg.LEDGER_DATA0) // 4)
-        if Reg.OOT_DATA <= address < Reg.OOT_DATA + 4 * OOT_WAYS * OOT_WORDS_PER_WAY and address % 4 == 0:
+        if Reg.OOT_DATA <= address < Reg.OOT_DATA + 4 * OOT_WAYS * OOT_WORDS_PER_WAY:
             return self._oot_data_rule((address - Reg.OOT_DATA) // 4)
         if address in self.counters:
             return self._counter_rule(address)
@@ -1476,7 +1475,8 @@ class GateModel:
         saturation_clear = not self.saturation_seen and not self.restored_saturated
 
         def rule(issue):
-            value = mask = 0
+            value = 0
+            mask = MASK32 & ~STATUS_FIELDS
             # A COMMIT from the read's own cycle on may or may not show in bank and busy.
             if self.commit_cycle == commit_before:
                 value |= STATUS_ACTIVE_BANK if bank else 0
@@ -1514,7 +1514,7 @@ class GateModel:
             # A read started in the issue cycle or later may already have cleared its bit.
             now = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
             unsure = sum(bit for bit in starts if now[bit] != starts[bit])
-            return [value], mask & ~unsure, OKAY_ONLY
+            return [value], (mask | MASK32 & ~DEBUG_STATUS_FIELDS) & ~unsure, OKAY_ONLY
 
         return rule
 
@@ -1555,8 +1555,7 @@ class GateModel:
     def _ledger_data_rule(self, word):
         read_cycle = self.ledger_read_cycle
         issue = self.cycle
-        # Data registers read zero outside their fields, so every bit is compared.
-        value = self.ledger_data[word] & self._data_field_mask(Reg.LEDGER_DATA0 + 4 * word)
+        value = self.ledger_data[word]
         if word in self.ledger_data_fresh:
             return lambda issue: ([value], MASK32, OKAY_ONLY)
         if read_cycle is not None and not self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
@@ -1569,14 +1568,7 @@ class GateModel:
         if self.oot_data is None or not self._debug_exact(DEBUG_OOT_DONE, self.oot_read_cycle, self.cycle):
             return lambda issue: None
         value = self.oot_data[word]
-        head = self.oot_data[word - word % OOT_WORDS_PER_WAY]
-        if not head >> 31:
-            mask = MASK32
-        elif word % OOT_WORDS_PER_WAY == 0:
-            mask = 0xE0FFFFFF
-        else:
-            mask = MASK16 if word % OOT_WORDS_PER_WAY == 1 else MASK32
-        return lambda issue: ([value], mask, OKAY_ONLY)
+        return lambda issue: ([value], MASK32, OKAY_ONLY)
 
     def _counter_rule(self, address):
         value = self.counters[address]

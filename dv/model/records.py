@@ -100,6 +100,7 @@ FULL_STROBE = 0xF
 INST_DATA_WORDS = 6
 ACCT_DATA_WORDS = 3
 LEDGER_DATA_WORDS = 6
+LEDGER_DATA_FIELDS = (MASK32, 1 << 31 | MASK16, MASK32, MASK16, MASK32, MASK16)
 OOT_WAYS = 4
 OOT_WORDS_PER_WAY = 4
 DEBUG_READ_CYCLES = 16
@@ -216,6 +217,11 @@ def decode_report(beat0):
 
 def reject_beat(beat0, code):
     return (beat0 & ~(0xFF << 8) & BEAT_MASK) | (int(code) & 0xFF) << 8
+
+
+def word_address(address):
+    """Register offset that a byte address selects, because the port ignores address bits [1:0]."""
+    return address & 0xFFC
 
 
 def strobe_mask(strobe):

@@ -4,6 +4,7 @@ import unittest
 
 from .gate import Cycle, GateModel, LATENCY
 from .records import (
+    ID_VALUE,
     MASK32,
     Reason,
     Reg,
@@ -538,11 +539,88 @@ class ModelTests(unittest.TestCase):
     def test_unaligned_and_unmapped(self):
         b = self.b
         b.configure()
-        for address in (0x001, 0x00E, 0x083, 0x203, 0x028, 0x2B0):
-            b.csr(address, 1, expect=Resp.SLVERR)
+
+        # Byte addresses reach the register of their word
+        b.csr(0x00E, 0x00050000, strobe=0x4)
+        self.assertEqual(b.read(0x00D, 0), [])
+        b.csr(0x00F, 0x01000001, strobe=0x1)
+        self.assertEqual(b.read(0x00D, 1), [])
+        self.assertEqual(len(b.read(0x00D, 0x101)), 1)
+        b.csr(0x00C, 0, strobe=0x1)
+        b.csr(0x001, 1, strobe=0x1)
+        self.assertEqual(b.read(0x003, ID_VALUE), [])
+        b.csr(0x082, 0xFF030000, strobe=0xC)
+        self.assertEqual(b.read(Reg.LEDGER_KEY, 0x030000), [])
+        b.csr(0x022, 0, expect=Resp.SLVERR, strobe=0x4)
+        self.assertEqual(b.model.active_bank, 1)
+        b.csr(0x023, 0)
+        self.assertEqual(b.model.active_bank, 0)
+        self.assertEqual(b.read(0x021, 0), [])
+        self.assertEqual(b.read(0x203, 0), [])
+
+        # Unmapped words answer SLVERR at every byte
+        for address in (0x028, 0x02B, 0x05E, 0x2B0, 0x2B3, 0xFFD):
+            b.csr(address, 1, expect=Resp.SLVERR, strobe=1 << (address % 4))
             self.assertEqual(b.read(address, 0, Resp.SLVERR), [])
             self.assertEqual(len(b.read(address, 0)), 1)
         self.assertEqual(b.read(Reg.CONTROL, 0), [])
+
+    def test_stored_bits(self):
+        b = self.b
+        b.configure()
+        fields = {
+            Reg.CONTROL: 0x1,
+            Reg.ACCOUNT_KILL_LO: (1 << ACCOUNTS) - 1,
+            Reg.ACCOUNT_KILL_HI: 0,
+            Reg.WINDOW_LENGTH: MASK32,
+            Reg.GLOBAL_RATE: MASK32,
+            Reg.INST_DATA0 + 12: 0xFFFF,
+            Reg.INST_DATA0 + 20: 0xFFFF,
+            Reg.ACCT_DATA0 + 8: MASK32,
+            Reg.REF_PRICE: MASK32,
+            Reg.REF_FLAGS: 0x3,
+            Reg.LEDGER_KEY: 0xFFFFFF,
+            Reg.LEDGER_DATA0 + 4: 0x8000FFFF,
+            Reg.LEDGER_DATA0 + 20: 0xFFFF,
+            Reg.OOT_SET: MASK32,
+        }
+        for address, field in fields.items():
+            b.csr(address, MASK32)
+            self.assertEqual(b.read(address, field), [])
+            if field != MASK32:
+                self.assertEqual(len(b.read(address, MASK32)), 1)
+        self.assertFalse(b.model.account_killed(ACCOUNTS))
+
+        # Range checks see the fields only
+        b.csr(Reg.OOT_READ, 0, expect=Resp.SLVERR)
+        b.csr(Reg.OOT_SET, SETS, expect=Resp.OKAY)
+        b.csr(Reg.OOT_READ, 0, expect=Resp.SLVERR)
+        b.csr(Reg.OOT_SET, SETS - 1)
+        b.csr(Reg.OOT_READ, 0)
+        b.csr(Reg.LEDGER_KEY, 0xFF010007)
+        b.csr(Reg.LEDGER_READ, 0)
+        b.csr(Reg.INST_WRITE, 0xFFFF0003)
+        b.csr(Reg.ACCT_WRITE, 0xFFFFFF01)
+        b.csr(Reg.REF_WRITE, 0xFFFF0003)
+        b.csr(Reg.ACCT_WRITE, 0xFFFFFF00 | ACCOUNTS, expect=Resp.SLVERR)
+
+    def test_debug_read_keeps_its_key(self):
+        b = self.b
+        b.configure()
+        b.order(**base(token=1, quantity=10))
+        b.drain()
+        b.idle(20)
+        b.csr(Reg.LEDGER_KEY, 1 << 16 | 7)
+        b.csr(Reg.LEDGER_READ, 0)
+        b.csr(Reg.LEDGER_KEY, 2 << 16 | 8)
+        b.csr(Reg.OOT_SET, 1)
+        b.csr(Reg.OOT_READ, 0)
+        b.csr(Reg.OOT_SET, 2)
+        b.idle(20)
+        self.assertEqual(b.read(Reg.LEDGER_DATA0 + 8, 10), [])
+        self.assertEqual(len(b.read(Reg.LEDGER_DATA0 + 8, 0)), 1)
+        self.assertEqual(b.read(Reg.OOT_DATA + 8, 10), [])
+        self.assertEqual(len(b.read(Reg.OOT_DATA + 8, 0)), 1)
 
     def test_ledger_write_refused_while_ledger_read_runs(self):
         b = self.b
