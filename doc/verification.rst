@@ -387,11 +387,13 @@ asserts on top of that, and the parameter sets it runs on.
      - orders were forwarded
      - small, default
    * - test_registers.access_rules
-     - writes to read-only and reads of write-only registers, unaligned
-       accesses, COUNTER_CLEAR against an output beat, INST_WRITE 0 to 2 cycles
-       behind COMMIT, LEDGER_WRITE 0 to 3 cycles behind LEDGER_READ
-     - OKAY for the read-only writes, zero for the write-only reads, SLVERR
-       for the unaligned accesses, COUNTER_CLEAR met an output in both cycles,
+     - writes to read-only and reads of write-only registers, one-byte accesses
+       at unaligned addresses inside and outside the map, COUNTER_CLEAR against
+       an output beat, INST_WRITE 0 to 2 cycles behind COMMIT, LEDGER_WRITE 0
+       to 3 cycles behind LEDGER_READ
+     - OKAY for the read-only writes, zero for the write-only reads, the
+       responses of the register each unaligned address selects in the model
+       and SLVERR outside the map, COUNTER_CLEAR met an output in both cycles,
        DEBUG_STATUS read clear. The responses behind COMMIT and LEDGER_READ are
        checked by the model only.
      - small, default
@@ -414,6 +416,30 @@ asserts on top of that, and the parameter sets it runs on.
      - a zero strobe on every read-write register, five strobes on eight
        read-only registers
      - OKAY, every register reads as before, ID reads 0x50524710
+     - small, default
+   * - test_registers.sub_word_stores
+     - byte and halfword writes at their byte addresses to CONTROL,
+       GLOBAL_RATE, LEDGER_KEY, ACCOUNT_KILL_LO and INST_DATA2, then orders
+       after byte stores to CONTROL and ACCOUNT_KILL_LO
+     - OKAY, whole-word read-back equals the model, KILL and the account kill
+       follow lane 0 and reject the next order exactly when set
+     - small, default
+   * - test_registers.sub_word_reads_return_the_word
+     - byte and halfword reads at unaligned addresses of CONTROL, INST_DATA2
+       and ID
+     - OKAY and the whole register on RDATA
+     - small, default
+   * - test_registers.stored_bits
+     - all ones written to every read-write register, then OOT_READ and
+       LEDGER_READ with bits set outside the set and key fields
+     - read-back equals the model's field bits, ACCOUNT_KILL_HI reads zero
+       below 33 accounts, OOT_READ refused for a set at or above
+       OPEN_ORDERS / 4 and accepted for the last set, LEDGER_READ accepted
+     - small, default
+   * - test_registers.debug_read_keeps_its_key
+     - LEDGER_KEY or OOT_SET written two cycles after the BVALID of a debug
+       read, with different data at the two keys
+     - the data registers hold the entry or set of the read's own key
      - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
@@ -453,6 +479,14 @@ asserts on top of that, and the parameter sets it runs on.
        saturated orders, restores, pairs at distances 1 to 4, stalls with read
        data due
      - small, and random_mixed at 64, 4096, 8192
+
+The register port selects a register by address bits [11:2], so a manager that
+puts the byte address of a sub-word access on AWADDR reaches the word that
+holds it. We drive these accesses with the byte and halfword writes and reads
+of cocotbext-axi, which put the byte address on AWADDR and set WSTRB to its
+lanes. Every response and read value is checked against the model, which
+decodes the address the same way. The model stores only field bits, so a
+read-back of all ones shows any bit the RTL keeps outside a field.
 
 Parameter sets
 ~~~~~~~~~~~~~~

@@ -1132,8 +1132,8 @@ class GateModel:
 
     # REGISTER WRITES
 
-    def _csr_write(self, address, data, resp, strobe=FULL_STROBE):
-        address = word_address(address)
+    def _csr_write(self, byte_address, data, resp, strobe=FULL_STROBE):
+        address = word_address(byte_address)
         allowed, action = self._write_decision(address, data, strobe)
         stored = self._stored(address)
         if stored is not None:
@@ -1143,7 +1143,8 @@ class GateModel:
                     pending.alternatives.append(written)
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
-            self.error(f"CSR write {address:#05x} <= {data:#010x}: response {resp}, expected {names}")
+            self.error(f"CSR write {byte_address:#05x} <= {data:#010x} WSTRB {strobe:#x}: response {resp}, "
+                       f"expected {names}")
         if self.debug_unsure_commands and self.debug_unsure_commands[-1][3] == self.cycle:
             self.unsure_responses[self.cycle] = resp
         if resp == Resp.OKAY and action is not None:
@@ -1357,6 +1358,21 @@ class GateModel:
             Reg.OOT_READ,
         )
         return address in commands
+
+    def register_kind(self, address):
+        """Access of the register a byte address selects: "RW", "RO", "WO" or None when unmapped."""
+        address = word_address(address)
+        if self._stored(address) is not None:
+            return "RW"
+        if self._read_only(address):
+            return "RO"
+        if self._write_only(address):
+            return "WO"
+        return None
+
+    def stored_value(self, address):
+        """What a read of a read-write register returns once every write so far has taken effect."""
+        return self._stored(word_address(address))
 
     def _field_mask(self, address):
         """Bits that a read-write register stores; the rest are dropped on write and read as zero."""

@@ -188,6 +188,8 @@ class Monitor:
                 self.model.error("RDATA or RRESP changed before RREADY")
             if rready:
                 s.csr_read_done = (rdata, rresp)
+                self.env.read_log.append((rdata, rresp))
+                del self.env.read_log[:-256]
             self.prev_r = (rvalid, rready, rdata, rresp)
         else:
             if self.prev_r is not None and not self.prev_r[1]:
@@ -222,6 +224,7 @@ class Env:
         self.subscribers = []
         self.results = {}
         self.write_log = []  # (BVALID cycle, address, response, cycle both handshakes were done)
+        self.read_log = []  # (RDATA, RRESP) of every completed read, whole words as driven
         self.ready_log = deque(maxlen=8192)  # (cycle, ready cycles counted after it)
         self.cycle_hooks = []  # called with the cycle number in the settled phase of every cycle
         self.sample_hooks = []  # called with the port sample of every cycle, after the model has stepped
@@ -392,9 +395,13 @@ class Env:
 
     async def byte_write(self, address, value):
         """One-byte write, so the address need not be a multiple of four; returns the response."""
+        return await self.sub_word_write(address, bytes([value & 0xFF]))
+
+    async def sub_word_write(self, address, data):
+        """Write of one or two bytes at a byte address, with the AWADDR and WSTRB that cocotbext-axi derives."""
         self.csr_outstanding += 1
         try:
-            result = await self.csr.write(int(address), bytes([value & 0xFF]))
+            result = await self.csr.write(int(address), data)
         finally:
             self.csr_outstanding -= 1
         return int(result.resp)

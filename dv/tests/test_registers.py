@@ -1,5 +1,5 @@
-"""Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads, counters and write
-strobes."""
+"""Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads, counters, write
+strobes and sub-word addresses."""
 
 import random
 
@@ -8,6 +8,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.records import (
     ACCT_DATA_WORDS,
+    DEBUG_READ_CYCLES,
+    ID_VALUE,
     INST_DATA_WORDS,
     LEDGER_DATA_WORDS,
     MASK32,
@@ -228,6 +230,13 @@ async def debug_reads_and_counters(dut):
 
 
 
+def sub_word_responses(kind):
+    """Write and read responses of a one-byte access to a register of the given kind."""
+    if kind is None:
+        return Resp.SLVERR, Resp.SLVERR
+    return (Resp.SLVERR if kind == "WO" else Resp.OKAY), Resp.OKAY
+
+
 async def unaligned_access(env, address):
     """One-byte write and read at an address that is not a multiple of four; returns both responses."""
     env.csr_outstanding += 1
@@ -257,9 +266,10 @@ async def access_rules(dut):
                   Reg.LEDGER_WRITE, Reg.OOT_READ]
     wo_reads = [await env.read(address) for address in write_only]
 
-    # Unaligned addresses inside and outside the map.
-    unaligned = [0x001, 0x00E, 0x022, 0x083, 0x0B5, 0x101, 0x203, 0x2AF]
+    # Unaligned addresses inside the map reach their word's register, and outside it answer SLVERR.
+    unaligned = [0x001, 0x00E, 0x022, 0x083, 0x0B5, 0x101, 0x203, 0x2AF, 0x02A, 0x0AD, 0x2B1, 0xFFF]
     unaligned_responses = [await unaligned_access(env, address) for address in unaligned]
+    unaligned_expected = [sub_word_responses(env.model.register_kind(address)) for address in unaligned]
     await env.check_counters()
 
     # COUNTER_CLEAR against an output beat: the event in the cycle before BVALID is lost, later ones count.
@@ -325,7 +335,8 @@ async def access_rules(dut):
     env.finish()
     assert all(resp == Resp.OKAY for resp in ro_responses)
     assert all(value == (0, Resp.OKAY) for value in wo_reads), wo_reads
-    assert all(pair == (Resp.SLVERR, Resp.SLVERR) for pair in unaligned_responses), unaligned_responses
+    assert unaligned_responses == unaligned_expected, list(zip(map(hex, unaligned), unaligned_responses))
+    assert unaligned_responses[-4:] == [(Resp.SLVERR, Resp.SLVERR)] * 4, unaligned_responses
     assert {0, 1} <= clear_offsets, f"COUNTER_CLEAR did not meet an output in both cycles: {sorted(clear_offsets)}"
     assert clears > 0, "DEBUG_STATUS never read clear after a debug read started"
 
@@ -531,3 +542,193 @@ async def zero_and_read_only_strobes(dut):
     assert not changed, f"zero strobe changed (address, before, after): {changed}"
     assert all(resp == Resp.OKAY for resp in ro_responses), ro_responses
     assert after == before and before[0] == 0x50524710, [hex(value) for value in before + after]
+
+
+# SUB-WORD ADDRESSES AND STORED BITS
+
+READ_WRITE = (
+    [Reg.CONTROL, Reg.ACCOUNT_KILL_LO, Reg.ACCOUNT_KILL_HI, Reg.WINDOW_LENGTH, Reg.GLOBAL_RATE]
+    + [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
+    + [Reg.ACCT_DATA0 + 4 * i for i in range(ACCT_DATA_WORDS)]
+    + [Reg.REF_PRICE, Reg.REF_FLAGS, Reg.LEDGER_KEY, Reg.OOT_SET]
+    + [Reg.LEDGER_DATA0 + 4 * i for i in range(LEDGER_DATA_WORDS)]
+)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def sub_word_stores(dut):
+    env = Env(dut)
+    rng = random.Random(39)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    tokens = iter(range(0xA00, 0xB00))
+
+    # Bytes and halfwords at their own addresses, as cocotbext-axi puts them on AWADDR and WSTRB
+    stores = [
+        (Reg.CONTROL, 0x00F, b"\xff"),
+        (Reg.CONTROL, 0x00E, b"\x05"),
+        (Reg.CONTROL, 0x00C, b"\x01"),
+        (Reg.CONTROL, 0x00D, b"\xff\xff"),
+        (Reg.CONTROL, 0x00C, b"\x00\xff"),
+        (Reg.CONTROL, 0x00E, b"\xff\xff"),
+        (Reg.GLOBAL_RATE, 0x01F, b"\x12"),
+        (Reg.GLOBAL_RATE, 0x01C, b"\x34\x56"),
+        (Reg.GLOBAL_RATE, 0x01E, b"\xff\xff"),
+        (Reg.GLOBAL_RATE, 0x01D, b"\x00"),
+        (Reg.LEDGER_KEY, 0x082, b"\x02"),
+        (Reg.LEDGER_KEY, 0x080, b"\x03\x00"),
+        (Reg.LEDGER_KEY, 0x083, b"\xa5"),
+        (Reg.LEDGER_KEY, 0x081, b"\x01\x07"),
+        (Reg.ACCOUNT_KILL_LO, 0x010, b"\x02"),
+        (Reg.ACCOUNT_KILL_LO, 0x013, b"\xff"),
+        (Reg.ACCOUNT_KILL_LO, 0x011, b"\xff\xff"),
+        (Reg.ACCOUNT_KILL_LO, 0x012, b"\x00\x00"),
+        (Reg.INST_DATA0 + 8, 0x04B, b"\x11"),
+        (Reg.INST_DATA0 + 8, 0x048, b"\x44\x33"),
+        (Reg.INST_DATA0 + 8, 0x04A, b"\x22"),
+        (Reg.INST_DATA0 + 8, 0x049, b"\xcc\xbb"),
+    ]
+    await env.write_burst([(address, rng.getrandbits(32)) for address, _, _ in stores[::4]])
+    rows = []
+    for register, address, data in stores:
+        resp = await env.sub_word_write(address, data)
+        expected = env.model.stored_value(register)
+        value, _ = await env.read(register)
+        rows.append((hex(address), data.hex(), resp, hex(value), hex(expected)))
+
+    # The kill bit written by a byte store rejects the next order, and a store to its other bytes does not
+    kills = []
+    for address, data in ((0x00C, b"\x01"), (0x00D, b"\x00"), (0x00E, b"\x00\x00"), (0x00C, b"\x00"),
+                          (0x00F, b"\x01"), (0x00C, b"\xfe\x01")):
+        await env.sub_word_write(address, data)
+        killed = env.model.stored_value(Reg.CONTROL) & 1
+        kills.append((hex(address), data.hex(), killed, await verdict(env, rng, next(tokens))))
+
+    # An account kill bit written by a byte store
+    account_kills = []
+    for data in (b"\x02", b"\x00"):
+        await env.sub_word_write(0x010, data)
+        killed = env.model.account_killed(1)
+        account_kills.append((data.hex(), killed, await verdict(env, rng, next(tokens))))
+    await env.write_ok(Reg.CONTROL, 0)
+    await env.check_counters()
+
+    env.log.info("sub-word stores (address, data, resp, read, model): %s", rows)
+    env.log.info("kill by byte store (address, data, model KILL, verdict): %s", kills)
+    env.finish()
+    wrong = [row for row in rows if row[2] != Resp.OKAY or row[3] != row[4]]
+    assert not wrong, f"(address, data, resp, read, model): {wrong}"
+    assert [kill for _, _, kill, _ in kills] == [1, 1, 1, 0, 0, 0], kills
+    assert all(code == (Reason.KILL if kill else 0) for _, _, kill, code in kills), kills
+    assert account_kills == [("02", True, Reason.ACCOUNT_KILL), ("00", False, 0)], account_kills
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def sub_word_reads_return_the_word(dut):
+    env = Env(dut)
+    await env.start()
+    await env.write_ok(Reg.CONTROL, 1)
+    await env.write_ok(Reg.INST_DATA0 + 8, 0x11223344)
+    reads = []
+    for address, length in ((0x00D, 1), (0x00C, 1), (0x00E, 2), (0x049, 1), (0x04B, 1), (0x04A, 2), (0x003, 1)):
+        before = len(env.read_log)
+        env.csr_outstanding += 1
+        try:
+            result = await env.csr.read(address, length)
+        finally:
+            env.csr_outstanding -= 1
+        word = env.model.stored_value(address)
+        if word is None:
+            word = ID_VALUE
+        beat = env.read_log[before:]
+        reads.append((hex(address), result.data.hex(), [(hex(d), r) for d, r in beat], hex(word)))
+    await env.write_ok(Reg.CONTROL, 0)
+    env.log.info("sub-word reads (address, bytes, RDATA and RRESP, model word): %s", reads)
+    env.finish()
+    wrong = [row for row in reads if row[2] != [(row[3], Resp.OKAY)]]
+    assert not wrong, f"(address, bytes, beats, model word): {wrong}"
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def stored_bits(dut):
+    env = Env(dut)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    await env.write_burst([(address, MASK32) for address in READ_WRITE])
+    expected = [env.model.stored_value(address) for address in READ_WRITE]
+    values = [(await env.read(address))[0] for address in READ_WRITE]
+    kill_high, _ = await env.read(Reg.ACCOUNT_KILL_HI)
+
+    # Range checks of the commands see the fields only
+    oot_all_ones = await env.write(Reg.OOT_READ, 0)
+    await env.write_ok(Reg.OOT_SET, env.sets)
+    oot_beyond = await env.write(Reg.OOT_READ, 0)
+    await env.write_ok(Reg.OOT_SET, 0xFFFF0000 | env.sets - 1)
+    oot_high = await env.write(Reg.OOT_READ, 0)
+    await env.write_ok(Reg.OOT_SET, env.sets - 1)
+    oot_last = await env.write(Reg.OOT_READ, 0)
+    await env.write_ok(Reg.LEDGER_KEY, 0xFF000000 | 1 << 16 | 3)
+    ledger_key = await env.write(Reg.LEDGER_READ, 0)
+    await ClockCycles(dut.i_clk, 24)
+    await env.write_burst([(address, 0) for address in READ_WRITE] + [(Reg.WINDOW_LENGTH, 100)])
+    await env.check_counters()
+
+    rows = [(hex(address), hex(value), hex(model)) for address, value, model in zip(READ_WRITE, values, expected)]
+    env.log.info("all ones read back (address, read, model): %s", rows)
+    env.finish()
+    wrong = [row for row in rows if row[1] != row[2]]
+    assert not wrong, f"(address, read, model): {wrong}"
+    if env.accounts <= 32:
+        assert kill_high == 0, f"ACCOUNT_KILL_HI {kill_high:#x} with {env.accounts} accounts"
+    responses = (oot_all_ones, oot_beyond, oot_high, oot_last, ledger_key)
+    assert responses == (Resp.SLVERR, Resp.SLVERR, Resp.SLVERR, Resp.OKAY, Resp.OKAY), responses
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def debug_read_keeps_its_key(dut):
+    env = Env(dut)
+    rng = random.Random(40)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    token = 0x155
+    other_set = (token + env.sets // 2) % env.sets
+    await verdict(env, rng, token, account=1, instrument=3, quantity=9)
+    await ClockCycles(dut.i_clk, 24)
+
+    # Ledger: the key changes two cycles after the read's BVALID, while the read runs
+    ledger_rows = []
+    for account, instrument in ((1, 3), (2, 5)):
+        other = (3 - account, 8 - instrument)
+        await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
+        await env.write_burst([(Reg.LEDGER_READ, 0), (Reg.LEDGER_KEY, other[0] << 16 | other[1])])
+        distance = env.write_log[-1][0] - env.write_log[-2][0]
+        await ClockCycles(dut.i_clk, 24)
+        words = [(await env.read(Reg.LEDGER_DATA0 + 4 * i))[0] for i in range(LEDGER_DATA_WORDS)]
+        expected = env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+        later = env.model.encode_ledger(env.model.ledger_entry(*other))
+        ledger_rows.append((distance, words, expected, later))
+
+    # Open-order table: the same with OOT_SET and OOT_READ
+    oot_rows = []
+    for index, other in ((token % env.sets, other_set), (other_set, token % env.sets)):
+        await env.write_ok(Reg.OOT_SET, index)
+        await env.write_burst([(Reg.OOT_READ, 0), (Reg.OOT_SET, other)])
+        distance = env.write_log[-1][0] - env.write_log[-2][0]
+        await ClockCycles(dut.i_clk, 24)
+        words = [(await env.read(Reg.OOT_DATA + 4 * i))[0] for i in range(OOT_WAYS * 4)]
+        expected = [w for way in env.model.oot_ways(index) for w in (way.words() if way else [0, 0, 0, 0])]
+        later = [w for way in env.model.oot_ways(other) for w in (way.words() if way else [0, 0, 0, 0])]
+        oot_rows.append((distance, words, expected, later))
+
+    env.log.info("ledger (BVALID distance, read, model for the read's key, model for the later key): %s",
+                 ledger_rows)
+    env.log.info("open-order set (BVALID distance, read, model for the read's set, model for the later set): %s",
+                 oot_rows)
+    env.finish()
+    for distance, words, expected, later in ledger_rows + oot_rows:
+        assert distance < DEBUG_READ_CYCLES, f"key written {distance} cycles after the read"
+        assert expected != later, "the two keys hold the same data, so the test shows nothing"
+        assert words == expected, ([hex(w) for w in words], [hex(w) for w in expected])
