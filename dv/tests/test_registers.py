@@ -589,7 +589,7 @@ async def sub_word_stores(dut):
         (Reg.INST_DATA0 + 8, 0x04A, b"\x22"),
         (Reg.INST_DATA0 + 8, 0x049, b"\xcc\xbb"),
     ]
-    await env.write_burst([(address, rng.getrandbits(32)) for address, _, _ in stores[::4]])
+    await env.write_burst([(register, rng.getrandbits(32)) for register in sorted({row[0] for row in stores})])
     rows = []
     for register, address, data in stores:
         resp = await env.sub_word_write(address, data)
@@ -598,6 +598,7 @@ async def sub_word_stores(dut):
         rows.append((hex(address), data.hex(), resp, hex(value), hex(expected)))
 
     # The kill bit written by a byte store rejects the next order, and a store to its other bytes does not
+    await env.write_burst([(Reg.CONTROL, 0), (Reg.ACCOUNT_KILL_LO, 0), (Reg.GLOBAL_RATE, MASK32)])
     kills = []
     for address, data in ((0x00C, b"\x01"), (0x00D, b"\x00"), (0x00E, b"\x00\x00"), (0x00C, b"\x00"),
                           (0x00F, b"\x01"), (0x00C, b"\xfe\x01")):
