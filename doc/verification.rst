@@ -799,8 +799,10 @@ Formal proofs
 ``make formal`` runs SymbiYosys on five units at small sizes. Each property is
 written twice in formal/, as an immediate assertion for the proof and as
 concurrent SVA, and a Verilator run of each harness with random traffic checks
-the SVA form. A failed, undecided or timed-out proof fails the target, and
-every task has a time-out.
+the SVA form. A failed, undecided or timed-out proof fails the target. Every
+task has a time-out of 600 s or 900 s of wall-clock time, several times its
+run time on an idle machine, because a proof at a load average near 15 once
+reached the earlier 300 s limit with its solver at frame 8.
 
 .. list-table::
    :header-rows: 1

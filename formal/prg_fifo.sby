@@ -7,7 +7,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 120
+timeout 600
 
 [engines]
 prove: abc pdr

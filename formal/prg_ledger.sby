@@ -10,7 +10,7 @@ wide: mode prove
 wide: depth 6
 cover: mode cover
 cover: depth 24
-timeout 300
+timeout 900
 
 [engines]
 prove: smtbmc yices

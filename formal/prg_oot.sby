@@ -10,7 +10,7 @@ wide: mode prove
 wide: depth 5
 cover: mode cover
 cover: depth 16
-timeout 400
+timeout 900
 
 [engines]
 prove: smtbmc bitwuzla
