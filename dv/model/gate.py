@@ -1,5 +1,6 @@
 """Transaction model of the gate, stepped once per clock cycle from what the port monitor saw."""
 
+from bisect import bisect_left
 from collections import deque
 from dataclasses import dataclass, field, replace
 from typing import NamedTuple, Optional
@@ -411,7 +412,8 @@ class GateModel:
         self.stage4 = {}
         self.slot_claim = None
         self.inflight = {}
-        self.commit_cycles = deque(maxlen=64)
+        # Every commit cycle of the run, because a debug read may be judged long after it ran
+        self.commit_cycles = []
         self.ready_cycle_log = deque(maxlen=COMMIT_DELAY + 1)  # (ready index, clock cycle)
         self.waiting = deque()
         self.report_beats = []
@@ -1566,7 +1568,8 @@ class GateModel:
             return False
         window_start = read_cycle - 2 * (COMMIT_DELAY + 4)
         window_end = finished + COMMIT_DELAY + 4
-        return not any(window_start <= c <= window_end for c in self.commit_cycles)
+        first = bisect_left(self.commit_cycles, window_start)
+        return first == len(self.commit_cycles) or self.commit_cycles[first] > window_end
 
     def _ledger_data_rule(self, word):
         read_cycle = self.ledger_read_cycle
