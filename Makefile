@@ -15,6 +15,7 @@ include syn/synth.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include syn/pnr.mk
 
 # LINT
 lint: lint-rtl lint-macros
