@@ -20,7 +20,10 @@ fi
 # that routes here in a working day. The default build is taken through placement only.
 case $size in
   small) sizes=(PRG_ACCOUNTS=4 PRG_INSTRUMENTS=256 PRG_OPEN_ORDERS=512) ;;
-  default) sizes=(PRG_ACCOUNTS=16 PRG_INSTRUMENTS=1024 PRG_OPEN_ORDERS=4096) ;;
+  default)
+    sizes=(PRG_ACCOUNTS=16 PRG_INSTRUMENTS=1024 PRG_OPEN_ORDERS=4096
+      MACRO_PLACEMENT_TCL="$root/syn/macro_grid.tcl")
+    ;;
   *)
     echo "unknown size $size, expected small or default"
     exit 1
