@@ -38,3 +38,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.58
 export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+# Inputs need about 500 ps of hold delay against the clock tree latency, and i_rst_n and the
+# output treadys also reach ready and valid outputs through logic alone. Hold repair must keep
+# 150 ps of setup slack, so that less of its delay lands on the trunk shared with those
+# port-to-port paths (at 0 ps, o_fwd_tvalid failed setup by 5 ps after clock tree synthesis).
+# The 10 ps of hold margin covers the change from placement to routing parasitics.
+export SETUP_SLACK_MARGIN = 150
+export HOLD_SLACK_MARGIN = 10
