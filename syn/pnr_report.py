@@ -16,7 +16,7 @@ TIMING = [f"{check}_{figure} {corner}" for corner in CORNERS for check in ("setu
 DESIGN = ["standard_cells", "flops", "macros", "physical_only_cells", "die_um", "core_area_um2",
           "cell_area_um2", "macro_area_um2", "utilization_percent", "unrouted_nets"]
 POWER = [f"power_mw {corner}" for corner in CORNERS]
-SUMMARY_LINE = re.compile(r"^([a-z_]+(?: (?:WC|BC))?) (-?[0-9.]+(?:x[0-9.]+)?)$")
+SUMMARY_LINE = re.compile(r"^([a-z0-9_]+(?: (?:WC|BC))?) (-?[0-9.]+(?:x[0-9.]+)?)$")
 ELAPSED_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 ROUTE_STAGES = ("5_1_grt", "5_2_route", "5_3_fillcell", "6_report")
