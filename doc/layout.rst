@@ -94,9 +94,10 @@ Results
 -------
 
 We have not yet finished a routed layout, so no sign-off figure exists and
-``make pnr`` has not passed. The small build routes globally without overflow,
-but detailed routing with four threads reached about 23 GB of memory at 30% of its
-first pass, which is all the memory of the machine it ran on. The figures
+``make pnr`` has not passed. The small build routes globally without overflow.
+Detailed routing with four threads holds about 23 GB, which is all the memory
+of the machine it runs on, and it had not finished when these figures were
+taken. The figures
 below come from the flow's own reports after global routing, with
 global-routing parasitics and a propagated clock. One placement was made
 without the two repair margins, and clock tree synthesis and global routing
