@@ -95,9 +95,9 @@ Results
 
 We have not yet finished a routed layout, so no sign-off figure exists and
 ``make pnr`` has not passed. The small build routes globally without overflow.
-Detailed routing with four threads holds about 23 GB, which is all the memory
-of the machine it runs on, and it had not finished when these figures were
-taken. The figures
+Detailed routing with four threads ran out of memory on a 23 GB machine. The
+system stopped it after 41 minutes, at a peak of 24.0 GB, when it had covered
+40% of its first pass. The figures
 below come from the flow's own reports after global routing, with
 global-routing parasitics and a propagated clock. One placement was made
 without the two repair margins, and clock tree synthesis and global routing
