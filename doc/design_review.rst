@@ -207,3 +207,50 @@ verification, and the specification was changed before the RTL.
        and token tracking, and of ledger forwarding for one watched key.
      - ``make formal`` (prg_oot/prove, prg_ledger/prove and their wide
        variants)
+
+Review of the register changes
+------------------------------
+
+The write-strobe, version and parameter changes were reviewed as a plan, from
+the requirements and the interface specification alone, by a reviewer who had
+not written them. The four cases below held and were fixed in the
+specification, then in the RTL and the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A byte store to byte 2 of CONTROL arrives as AWADDR 0x00E with WSTRB
+       0x4, which is how an AXI manager marks the first byte. The port
+       answered SLVERR for an unaligned address, so only byte 0 of any
+       register could be stored.
+     - high
+     - The register is selected by address bits [11:2], bits [1:0] are
+       ignored on reads and writes, and the strobes alone choose the bytes.
+     - test_registers.sub_word_stores,
+       test_registers.sub_word_reads_return_the_word,
+       test_registers.access_rules
+   * - The stored width of the read-write registers was not given, so a
+       byte store to WINDOW_LENGTH, a write of all ones to ACCOUNT_KILL_HI
+       with 16 accounts, or a store to byte 3 of LEDGER_KEY had no defined
+       result.
+     - medium
+     - Bits outside the fields, and kill bits of accounts at or above
+       ACCOUNTS, are not stored and read as zero. Range checks look only at
+       the fields. OOT_SET is a 32-bit field.
+     - test_registers.stored_bits
+   * - A store to LEDGER_KEY or OOT_SET while a debug read waits for the
+       table's read port left open which entry the read returns.
+     - medium
+     - A debug read takes its key or set in the cycle before its BVALID, so
+       a later store affects only the next read.
+     - test_registers.debug_read_keeps_its_key
+   * - The register table said "any write" for the commands, against the
+       strobe rule.
+     - low
+     - The table says a write with WSTRB 0xF.
+     - test_registers.command_strobes_refused
