@@ -1,8 +1,10 @@
 # Changes
 
-## 1.0
+## 1.0, not yet released
 
-First release. The ID register reads 0x50524710.
+The first version, with the ID register at 0x50524710. It is released once
+layout sign-off (`make pnr`) passes, which it has not yet done (see the
+README's known issues).
 
 - Order path from ingress to egress with exactly 12 ready cycles for every
   order, pass or reject, and independent backpressure on the two outputs.

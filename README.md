@@ -97,8 +97,62 @@ OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 
 ## Measured results
 
-RESULTS_TABLE
+The figures below come from runs on the tree of this release. Test figures
+are from one `.ci/run` on a clean clone with an empty HOME, on an 8-core
+machine shared with a layout run.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, passed orders | exactly 12 ready cycles | 12 for every order (11,080 orders) | `make test` |
+| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (15,327 orders) | `make test` |
+| Sustained order rate, reports at one per four cycles | one order per four cycles | 0.250 orders per cycle (1,500 orders in 6,002 cycles) on the small, default and largest builds | `make test` |
+| Order tready low while both outputs are ready | never | 0 of 252,799 cycles | `make test` |
+| Ledger and open-order state after every event | equal to the model's | 44,059 commits compared, every ledger and open-order write equal, in every top-level test on all six sets | `make test` |
+| Top-level and unit tests | all pass | 91 passed, 0 failed (77 in the top-level runner over six parameter sets, model self-tests included, and 14 unit runs) | `make test` |
+| RTL line coverage | 90% | 100.0% (1177 of 1177) | `make coverage` |
+| RTL branch coverage | 90% | 100.0% (449 of 449) | `make coverage` |
+| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, 169 listed as unreachable with their reasons | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
+| Mutants | every row killed, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| CI run | - | CI_FIGURE | `.ci/run` |
+| Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
+| Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
+| Setup and hold slack after route, small build, both corners | 0 ps or more | not reached, because detailed routing ran out of memory (see known issues) | `make pnr` |
+| Setup slack after global route, small build, worst corner | 0 ps or more | +119.4 ps, TNS 0 (global-route parasitics, not extracted) | `make pnr` (stages up to global route) |
+| Hold slack after global route, small build, worst corner | 0 ps or more | +27.2 ps, TNS 0 | `make pnr` (stages up to global route) |
+| Small build after global route | - | 91,625 cell instances with tap cells, 42 macros, 64,195 um2 core, 37.2% utilization, 97.1 mW at default activity, no routing overflow | `make pnr` (stages up to global route) |
+| Gate-level reset check from X and smoke test | pass | pass on the synthesized netlist and on the netlist after clock tree synthesis; not run on a routed netlist | `make gls` (on those netlists) |
+| Setup slack after placement, default build | 0 ps or more | not reached (see known issues) | `make pnr-default-place` |
+
+The layout figures were measured on the tree before the register decode was
+changed to select registers by word. That change touches only the register
+block and makes its decode narrower. doc/layout.rst gives the layout settings
+and the figures in full.
 
 ## Known issues
 
-KNOWN_ISSUES
+- `make pnr` has not passed, so 1.0 is not signed off. Detailed routing of
+  the small build (91,625 instances after hold repair) ran out of memory on a
+  23 GB machine: with four threads it was stopped at 24.0 GB after 41
+  minutes, 40% through its first pass. A run with two threads had not ended
+  when this tree was committed. The figures above stop at global route. The
+  requirements allow layout unit by unit past 40,000 cells, and that has not
+  been set up.
+- `make gls` has run on the synthesized netlist and on the netlist after clock
+  tree synthesis, not on a routed one, because none exists.
+- The default build has no placement timing figure. Global placement of its
+  174,002 cells was stopped after 56 minutes at 4.7 GB to free memory for the
+  routing run. The flow's macro placer did not finish on its 480 macros, so
+  syn/macro_grid.tcl places them in fixed rows, a floorplan that has not been
+  timed.
+- No proof covers prg_top as a whole, and the ledger and open-order proofs
+  run at sizes below the parameter range (see the test plan).
+- Bucket levels have no observation point, so at the top level a wrong level
+  shows only through a later verdict.
+- A LEDGER_DATA write that meets the load of a ledger debug read is not checked
+  byte by byte by the model.
+- The rarest interaction bins are hit only three times, so a change to the
+  random stimulus can empty one and fail `make coverage`.
+- Each mutant runs against one test on the small set only. M41 (the reset
+  value of a forwarding match register, not observable at the ports) is
+  waived, not proved equivalent.
