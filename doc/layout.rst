@@ -97,7 +97,9 @@ We have not yet finished a routed layout, so no sign-off figure exists and
 ``make pnr`` has not passed. The small build routes globally without overflow.
 Detailed routing with four threads ran out of memory on a 23 GB machine. The
 system stopped it after 41 minutes, at a peak of 24.0 GB, when it had covered
-40% of its first pass. The figures
+40% of its first pass. A second detailed route with two threads, on the
+placement made with the margins below, was stopped after 46 minutes at 10% of
+its first pass, when less than 4 GB of the machine was left. The figures
 below come from the flow's own reports after global routing, with
 global-routing parasitics and a propagated clock. One placement was made
 without the two repair margins, and clock tree synthesis and global routing

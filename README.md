@@ -134,10 +134,11 @@ and the figures in full.
 - `make pnr` has not passed, so 1.0 is not signed off. Detailed routing of
   the small build (91,625 instances after hold repair) ran out of memory on a
   23 GB machine: with four threads it was stopped at 24.0 GB after 41
-  minutes, 40% through its first pass. A run with two threads had not ended
-  when this tree was committed. The figures above stop at global route. The
-  requirements allow layout unit by unit past 40,000 cells, and that has not
-  been set up.
+  minutes, 40% through its first pass. A second run with two threads, on the
+  settings now in syn/config.mk, was stopped after 46 minutes at 10% of its
+  first pass, when the machine had less than 4 GB left. The figures above stop
+  at global route. The requirements allow layout unit by unit past 40,000
+  cells, and that has not been set up.
 - `make gls` has run on the synthesized netlist and on the netlist after clock
   tree synthesis, not on a routed one, because none exists.
 - The default build has no placement timing figure. Global placement of its
