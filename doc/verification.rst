@@ -972,9 +972,10 @@ adds one failure, and so do a failed install and a missing tool. The script
 exits non-zero when anything failed. Logs of each target are kept in
 build/ci.
 
-CI aims at half an hour. We ran .ci/run on a clean clone with an empty HOME,
-on an 8-core machine shared with other jobs at a load average between 7 and
-19. It took 31 minutes and ended with 138 passed, 0 failed.
+CI aims at half an hour and must stay under an hour. We ran .ci/run on a clean
+clone with an empty HOME, on an 8-core machine that was also running a
+detailed route and another build. It took 33 minutes and ended with 184
+passed, 0 failed.
 
 .. list-table::
    :header-rows: 1
@@ -984,25 +985,25 @@ on an 8-core machine shared with other jobs at a load average between 7 and
      - Time
    * - lint
      - 1
-     - 15 s
+     - 27 s
    * - elab
      - 1
-     - 2 s
+     - 4 s
    * - test
-     - 83 (14 unit, 69 top level)
-     - 957 s
+     - 91 (14 unit, 77 top level)
+     - 948 s
    * - coverage
-     - 6
+     - 10 (6 line and branch checks, 4 interaction groups)
      - 1 s
    * - formal
-     - 17
-     - 325 s
+     - 21 (15 proof tasks, 6 Verilator runs)
+     - 228 s
    * - mutants
-     - 30
-     - 542 s
+     - 60
+     - 757 s
 
-An earlier run at a load average of up to 23 took 37 minutes. There the two
-bounded open-order proofs reached their 400 s time-out and counted as failed.
+An earlier run under heavier load reached the 300 s time-out of one ingress
+proof, which counted as failed. The time-outs were raised for that reason.
 
 Coverage
 --------

@@ -113,8 +113,8 @@ machine shared with a layout run.
 | RTL branch coverage | 90% | 100.0% (449 of 449) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, 169 listed as unreachable with their reasons | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
-| Mutants | every row killed, at most two waived | MUTANTS_FIGURE | `make mutants` |
-| CI run | - | CI_FIGURE | `.ci/run` |
+| Mutants | every row killed, at most two waived | 59 of 60 killed by their named test, one waived (M41, not observable at the ports); 60 passed, 0 failed | `make mutants` |
+| CI run | - | 184 passed, 0 failed in 33 minutes (aim 30, limit 60), with the machine shared | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build, both corners | 0 ps or more | not reached, because detailed routing ran out of memory (see known issues) | `make pnr` |
