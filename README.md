@@ -124,9 +124,9 @@ machine shared with a layout run.
 | Gate-level reset check from X and smoke test | pass | pass on the synthesized netlist and on the netlist after clock tree synthesis; not run on a routed netlist | `make gls` (on those netlists) |
 | Setup slack after placement, default build | 0 ps or more | not reached (see known issues) | `make pnr-default-place` |
 
-The layout figures were measured on the tree before the register decode was
-changed to select registers by word. That change touches only the register
-block and makes its decode narrower. doc/layout.rst gives the layout settings
+The layout figures were measured on the tree before the register block gained
+write strobes and word decoding. Those changes touch only the register block,
+and the synthesis figures above are from the final tree. doc/layout.rst gives the layout settings
 and the figures in full.
 
 ## Known issues
@@ -139,6 +139,8 @@ and the figures in full.
   first pass, when the machine had less than 4 GB left. The figures above stop
   at global route. The requirements allow layout unit by unit past 40,000
   cells, and that has not been set up.
+- CI took 33 minutes on a shared machine, above the half-hour aim of the
+  requirements and inside the one-hour limit.
 - `make gls` has run on the synthesized netlist and on the netlist after clock
   tree synthesis, not on a routed one, because none exists.
 - The default build has no placement timing figure. Global placement of its
