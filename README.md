@@ -97,8 +97,8 @@ OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 
 ## Measured results
 
-The figures below come from runs on the tree of this release. Test figures
-are from one `.ci/run` on a clean clone with an empty HOME, on an 8-core
+The figures below come from runs on this tree unless the note under the
+table says otherwise. Test figures are from one `.ci/run` on a clean clone with an empty HOME, on an 8-core
 machine shared with a layout run.
 
 | Result | Target | Measured | Make target |
@@ -126,8 +126,8 @@ machine shared with a layout run.
 
 The layout figures were measured on the tree before the register block gained
 write strobes and word decoding. Those changes touch only the register block,
-and the synthesis figures above are from the final tree. doc/layout.rst gives the layout settings
-and the figures in full.
+and the synthesis figures above are from this tree. doc/layout.rst gives
+the layout settings and the figures in full.
 
 ## Known issues
 
