@@ -143,8 +143,6 @@ class Monitor:
             if not s.rst_n or self.env.csr_outstanding or self.aw or self.w or self.prev_b or self.prev_r:
                 self._sample_csr(s)
             model.step(s)
-            if self.env.commits is not None:
-                self.env.commits.sample(s.rst_n)
             self.env.ready_log.append((model.cycle, model.ready_index))
             for hook in self.env.sample_hooks:
                 hook(s)
@@ -292,6 +290,7 @@ class Env:
             self.log.info("per-event compare of the ledger and open-order writes is off in a gate-level run")
         else:
             self.commits = CommitMonitor(dut, self)
+            self.sample_hooks.append(lambda s: self.commits.sample(s.rst_n))
         self.monitor = Monitor(dut, self.model, self)
         cocotb.start_soon(self.monitor.run())
 
