@@ -379,8 +379,8 @@ class GateModel:
         for i in range(ACCT_DATA_WORDS):
             self.regs[Reg.ACCT_DATA0 + 4 * i] = 0
         self.ledger_data = [0] * LEDGER_DATA_WORDS
-        self.ledger_data_known = True
-        self.ledger_data_fresh = set()  # words written after the last ledger debug read finished
+        self.ledger_outcomes = None  # load cycle: (words, written byte masks) if the last read loaded then
+        self.ledger_data_checks = {}  # issue cycle of a LEDGER_DATA read: (read cycle, load cycle: value)
         self.oot_data = None
         self.inst_banks = [[InstLimits()] * self.instruments for _ in range(2)]
         self.acct_banks = [[AcctLimits()] * self.accounts for _ in range(2)]
@@ -414,6 +414,7 @@ class GateModel:
         self.inflight = {}
         # Every commit cycle of the run, because a debug read may be judged long after it ran
         self.commit_cycles = []
+        self.ledger_commit_cycles = []  # commits that may write a ledger entry
         self.ready_cycle_log = deque(maxlen=COMMIT_DELAY + 1)  # (ready index, clock cycle)
         self.waiting = deque()
         self.report_beats = []
@@ -842,6 +843,8 @@ class GateModel:
             self._commit_order(event)
         else:
             self._commit_report(event)
+        if event.code == 0 if isinstance(event, Order) else not event.unknown:
+            self.ledger_commit_cycles.append(self.cycle)
         if self.commit_hooks:
             record = self._commit_record(index, event, key)
             for hook in self.commit_hooks:
@@ -1137,7 +1140,8 @@ class GateModel:
     def _csr_write(self, byte_address, data, resp, strobe=FULL_STROBE):
         address = word_address(byte_address)
         allowed, action = self._write_decision(address, data, strobe)
-        stored = self._stored(address)
+        ledger_word = self._ledger_word(address)
+        stored = self._stored(address) if ledger_word is None else None
         if stored is not None:
             written = self._merge(stored, data, strobe) & self._field_mask(address)
             for pending in self.pending_reads:
@@ -1151,6 +1155,11 @@ class GateModel:
             self.unsure_responses[self.cycle] = resp
         if resp == Resp.OKAY and action is not None:
             action()
+        if ledger_word is not None:
+            values = self._ledger_data_values(ledger_word)
+            for pending in self.pending_reads:
+                if pending.address == address:
+                    pending.alternatives.extend(values)
         if address == Reg.CONTROL and strobe & 1:
             self.control_write_cycle = self.cycle
         self._emit("csr_write", (address, data, resp))
@@ -1164,8 +1173,9 @@ class GateModel:
         """Present value of a read-write register, or None for any other address."""
         if address in self.regs:
             return self.regs[address]
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
-            return self.ledger_data[(address - Reg.LEDGER_DATA0) // 4]
+        word = self._ledger_word(address)
+        if word is not None:
+            return self.ledger_data[word]
         return None
 
     def _write_decision(self, address, data, strobe=FULL_STROBE):
@@ -1179,12 +1189,7 @@ class GateModel:
 
             def store():
                 word = (address - Reg.LEDGER_DATA0) // 4
-                self.ledger_data[word] = self._merge(self.ledger_data[word], data, strobe) & field
-                if self.debug_running(DEBUG_LEDGER_DONE, self.cycle) is not False:
-                    self.ledger_data_known = False
-                    self.ledger_data_fresh.discard(word)
-                elif strobe == FULL_STROBE:
-                    self.ledger_data_fresh.add(word)
+                self._ledger_data_write(word, data, strobe, field)
 
             return OKAY_ONLY, store
         # A command refuses any strobe but a full one, before its other conditions
@@ -1305,10 +1310,62 @@ class GateModel:
 
     def _do_ledger_read(self):
         account, instrument = self.ledger_key()
-        self.ledger_data = self.encode_ledger(self.ledger_entry(account, instrument))
-        self.ledger_data_known = True
-        self.ledger_data_fresh.clear()
+        loaded = self.encode_ledger(self.ledger_entry(account, instrument))
+        self.ledger_data = list(loaded)
+        self.ledger_outcomes = {
+            load: (list(loaded), [0] * LEDGER_DATA_WORDS)
+            for load in range(self.cycle, self.cycle + DEBUG_READ_CYCLES + 1)
+        }
+        self.ledger_data_checks.clear()
         self.ledger_read_cycle = self.cycle
+
+    # LEDGER DATA AGAINST THE DEBUG READ LOAD
+
+    def _ledger_word(self, address):
+        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
+            return (address - Reg.LEDGER_DATA0) // 4
+        return None
+
+    def _ledger_data_write(self, word, data, strobe, field):
+        # The load replaces every byte written before its cycle and keeps the strobed bytes of a write in it.
+        self.ledger_data[word] = self._merge(self.ledger_data[word], data, strobe) & field
+        if self.ledger_outcomes is None:
+            return
+        for load, (words, written) in self.ledger_outcomes.items():
+            if load <= self.cycle:
+                words[word] = self._merge(words[word], data, strobe) & field
+                written[word] |= strobe_mask(strobe) & field
+
+    def ledger_load_cycles(self):
+        """Cycles in which the last ledger debug read may have loaded LEDGER_DATA, given what was seen so far."""
+        if self.ledger_outcomes is None:
+            return []
+        loads = sorted(self.ledger_outcomes)
+        done = self.debug_done_seen.get(DEBUG_LEDGER_DONE)
+        if done is not None and done > self.ledger_read_cycle:
+            loads = [load for load in loads if load <= done]
+        return loads
+
+    def _ledger_data_values(self, word):
+        if self.ledger_outcomes is None:
+            return [self.ledger_data[word]]
+        return sorted({self.ledger_outcomes[load][0][word] for load in self.ledger_load_cycles()})
+
+    def _ledger_data_seen(self, pending, data):
+        """Keep only the load cycles that explain a LEDGER_DATA read with no write to its word in flight."""
+        check = self.ledger_data_checks.pop(pending.issue_cycle, None)
+        if check is None or pending.alternatives:
+            return
+        read_cycle, values = check
+        if read_cycle != self.ledger_read_cycle:
+            return
+        kept = [load for load, value in values.items() if value == data and load in self.ledger_outcomes]
+        if not kept:
+            return
+        for load in list(self.ledger_outcomes):
+            if load not in kept:
+                del self.ledger_outcomes[load]
+        self.ledger_data = list(self.ledger_outcomes[min(kept)][0])
 
     def _do_oot_read(self):
         words = []
@@ -1319,6 +1376,9 @@ class GateModel:
 
     def _do_ledger_write(self):
         d = self.ledger_data
+        if len({tuple(self.ledger_outcomes[load][0]) for load in self.ledger_load_cycles()}) > 1:
+            self.note("LEDGER_WRITE from LEDGER_DATA that depends on the load cycle of the last debug read; "
+                      "the model takes the earliest")
         account, instrument = self.ledger_key()
         key = (account, instrument)
         self.ledger[key] = LedgerEntry(
@@ -1411,6 +1471,7 @@ class GateModel:
             self._debug_status_seen(pending, data)
         rule = pending.evaluate(pending.issue_cycle)
         if rule is None:
+            self.ledger_data_checks.pop(pending.issue_cycle, None)
             self.stats.reads_skipped += 1
             return
         values, mask, allowed = rule
@@ -1422,6 +1483,8 @@ class GateModel:
         if mask and not any(((data ^ v) & mask) == 0 for v in values):
             shown = ", ".join(f"{v & mask:#010x}" for v in sorted(values))
             self.error(f"CSR read {pending.address:#05x}: {data & mask:#010x} under mask {mask:#010x}, expected {shown}")
+        if self._ledger_word(pending.address) is not None:
+            self._ledger_data_seen(pending, data)
         if pending.address == Reg.TIME_LO:
             self.time_latch = self._rebuild(data, pending.time, self.time)
         if pending.address == Reg.WINDOW_LO:
@@ -1568,20 +1631,36 @@ class GateModel:
             return False
         window_start = read_cycle - 2 * (COMMIT_DELAY + 4)
         window_end = finished + COMMIT_DELAY + 4
-        first = bisect_left(self.commit_cycles, window_start)
-        return first == len(self.commit_cycles) or self.commit_cycles[first] > window_end
+        # Only a commit that writes the ledger can make ledger data lag
+        commits = self.ledger_commit_cycles if table == DEBUG_LEDGER_DONE else self.commit_cycles
+        first = bisect_left(commits, window_start)
+        return first == len(commits) or commits[first] > window_end
 
     def _ledger_data_rule(self, word):
         read_cycle = self.ledger_read_cycle
         issue = self.cycle
-        value = self.ledger_data[word]
-        if word in self.ledger_data_fresh:
+        if read_cycle is None:
+            value = self.ledger_data[word]
             return lambda issue: ([value], MASK32, OKAY_ONLY)
-        if read_cycle is not None and not self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
+        if self.debug_running(DEBUG_LEDGER_DONE, issue) is not False:
             return lambda issue: None
-        if not self.ledger_data_known:
+
+        # Every load cycle still possible gives one value. Loaded bytes count only where the entry was exact.
+        outcomes = {load: self.ledger_outcomes[load] for load in self.ledger_load_cycles()}
+        field = LEDGER_DATA_FIELDS[word]
+        if self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
+            mask = MASK32
+            self.ledger_data_checks[issue] = (read_cycle, {load: words[word] for load, (words, _) in outcomes.items()})
+        else:
+            mask = ~field & MASK32
+            if outcomes:
+                mask |= field
+                for _, written in outcomes.values():
+                    mask &= written[word] | ~field
+        if not outcomes or not mask & field:
             return lambda issue: None
-        return lambda issue: ([value], MASK32, OKAY_ONLY)
+        values = sorted({words[word] for words, _ in outcomes.values()})
+        return lambda issue: (values, mask, OKAY_ONLY)
 
     def _oot_data_rule(self, word):
         if self.oot_data is None or not self._debug_exact(DEBUG_OOT_DONE, self.oot_read_cycle, self.cycle):

@@ -622,6 +622,39 @@ class ModelTests(unittest.TestCase):
         self.assertEqual(b.read(Reg.OOT_DATA + 8, 10), [])
         self.assertEqual(len(b.read(Reg.OOT_DATA + 8, 0)), 1)
 
+    def test_ledger_data_write_meets_the_load(self):
+        b = self.b
+        b.configure()
+        b.csr(Reg.CONTROL, 1)
+        b.csr(Reg.LEDGER_KEY, 1 << 16 | 7)
+        entry = [0x11223344, 0x80005566, 0x778899AA, 0xBBCC, 0xDDEEFF01, 0x0203]
+        for i, word in enumerate(entry):
+            b.csr(Reg.LEDGER_DATA0 + 4 * i, word)
+        b.csr(Reg.LEDGER_WRITE, 0)
+        address = Reg.LEDGER_DATA0 + 8
+        merged = 0x77F0F0AA
+
+        # Inside the window either side of the load may hold, and the word read places the load
+        for seen, other, loads in ((merged, entry[2], range(0, 6)), (entry[2], merged, range(6, 17))):
+            b.csr(Reg.LEDGER_READ, 0)
+            read_cycle = b.model.cycle
+            b.idle(4)
+            b.csr(address, 0xF0F0F0F0, strobe=0x6)
+            b.idle(20)
+            self.assertEqual(len(b.read(address, 0xF0F0F0F0)), 1)
+            self.assertEqual(b.read(Reg.LEDGER_DATA0, entry[0]), [])
+            self.assertEqual(b.read(address, seen), [])
+            self.assertEqual(b.model.ledger_load_cycles(), [read_cycle + load for load in loads])
+            self.assertEqual(len(b.read(address, other)), 1)
+
+        # Past the bound only the merge remains
+        b.csr(Reg.LEDGER_READ, 0)
+        b.idle(18)
+        b.csr(address, 0xF0F0F0F0, strobe=0x6)
+        b.idle(4)
+        self.assertEqual(len(b.read(address, entry[2])), 1)
+        self.assertEqual(b.read(address, merged), [])
+
     def test_ledger_write_refused_while_ledger_read_runs(self):
         b = self.b
         b.configure()
