@@ -175,8 +175,7 @@ verification, and the specification was changed before the RTL.
      - low
      - The strobed bytes take the written value and the others the loaded
        value, as stated in the interface specification.
-     - prg_csr assertions only; the model does not check this cycle byte by
-       byte (listed in the test plan)
+     - test_registers.ledger_data_write_meets_the_load, prg_csr assertions
    * - A build with ACCOUNTS, INSTRUMENTS or OPEN_ORDERS outside its range or
        not a power of two elaborated silently and computed wrong index widths.
      - medium

@@ -441,6 +441,15 @@ asserts on top of that, and the parameter sets it runs on.
        read, with different data at the two keys
      - the data registers hold the entry or set of the read's own key
      - small, default
+   * - test_registers.ledger_data_write_meets_the_load
+     - LEDGER_READ of a restored entry among killed orders and unknown-token
+       reports, which delay the load, then a write to each LEDGER_DATA word
+       with strobes 0x1, 0x6, 0x9 and 0xE at every offset from 2 cycles after
+       the read's BVALID to 3 cycles past its bound, a trial at each offset
+     - the same slot pattern in every trial, exactly one load cycle that
+       explains all 456 trials, within 16 cycles of BVALID, and in that cycle
+       the strobed bytes written and the rest loaded
+     - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
        the first cycle after reset
@@ -653,6 +662,9 @@ another kind, the table says so.
    * - table commands around the end of initialisation
      - test_registers.table_commands_at_init_end
      - asserted BVALID offsets -1 to 2
+   * - a LEDGER_DATA write in the cycle a ledger debug read loads it
+     - test_registers.ledger_data_write_meets_the_load
+     - asserted single load cycle and the byte merge in that cycle
    * - LEDGER_WRITE beside an event in flight and after reset
      - test_review.restore_after_reset, unit test_ledger.restore_beside_event
      - asserted both responses, and the unit bench requires the case
@@ -1256,9 +1268,12 @@ What is not checked
 - Bucket levels have no observation point, so at the top level a wrong level
   shows only through a later verdict.
 - Only the smoke and throughput tests run on the max set.
-- A LEDGER_DATA write that meets the load of a ledger debug read is not
-  checked byte by byte. The model stops checking the data registers until the
-  next read completes.
+- The load cycle of a ledger debug read is found only by sweeping a
+  LEDGER_DATA write across it. A load that wrongly kept the loaded value in
+  the written bytes looks the same as a correct load one cycle later, so that
+  fault is not caught. The sweep runs only with traffic that delays the load,
+  because on an idle gate the load falls within two cycles of the read's
+  BVALID and writes are at least two cycles apart.
 - The macro tiles are run only by the smoke test at two sizes, and their
   coverage is not measured.
 - Each mutant is run against one test on the small set only.

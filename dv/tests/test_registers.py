@@ -11,6 +11,7 @@ from model.records import (
     DEBUG_READ_CYCLES,
     ID_VALUE,
     INST_DATA_WORDS,
+    LEDGER_DATA_FIELDS,
     LEDGER_DATA_WORDS,
     MASK32,
     OOT_WAYS,
@@ -733,3 +734,117 @@ async def debug_read_keeps_its_key(dut):
         assert distance < DEBUG_READ_CYCLES, f"key written {distance} cycles after the read"
         assert expected != later, "the two keys hold the same data, so the test shows nothing"
         assert words == expected, ([hex(w) for w in words], [hex(w) for w in expected])
+
+
+# LEDGER_DATA WRITE AGAINST THE DEBUG READ LOAD
+
+LOAD_ENTRY = [0x1A2B3C4D, 0x80004E5F, 0x61728394, 0xA5B6, 0xC7D8E9FA, 0x0B1C]
+LOAD_STROBES = (0x1, 0x6, 0x9, 0xE)
+LOAD_LEAD = 10  # cycles from the start of the traffic to the LEDGER_READ
+
+
+async def ledger_load_trial(env, rng, word, strobe, delay, background, data):
+    """LEDGER_READ in busy traffic, then a strobed LEDGER_DATA write delay cycles later.
+
+    Returns the write offset from the read's BVALID, the word read back, the load offsets that the model
+    still allows, and the slot cycles around the read.
+    """
+    address = Reg.LEDGER_DATA0 + 4 * word
+    await env.write_ok(address, background)
+    await env.quiesce()
+    await ClockCycles(env.dut.i_clk, 3)
+
+    # Killed orders and unknown-token reports keep the ledger port busy without changing an entry. The load
+    # then falls late enough for a write to reach the cycles before it, since writes are two cycles apart.
+    slots = []
+
+    def on_event(kind, item, cycle):
+        if kind == "slot":
+            slots.append(cycle)
+
+    env.subscribers.append(on_event)
+    for i in range(10):
+        env.order_src.send_nowait(order_bytes(rng, 2, 5, token=0x100 + i, quantity=1, price=1000))
+    for i in range(20):
+        env.report_src.send_nowait(report_bytes(rng, ReportType.ACK, 0x7000 + i))
+    await ClockCycles(env.dut.i_clk, LOAD_LEAD)
+    start = cocotb.start_soon(env.write(Reg.LEDGER_READ, 0))
+    await ClockCycles(env.dut.i_clk, delay)
+    resp = await env.write_strobe(address, data, strobe)
+    assert (await start) == Resp.OKAY and resp == Resp.OKAY, "LEDGER_READ or LEDGER_DATA write refused"
+    await env.quiesce()
+    env.subscribers.remove(on_event)
+    read_cycle = [cycle for cycle, a, _, _ in env.write_log if a == Reg.LEDGER_READ][-1]
+    write_cycle = [cycle for cycle, a, _, _ in env.write_log if a == address][-1]
+
+    # The model drops every load cycle that does not explain the word read back
+    words = [value for value, _ in await env.read_burst(
+        [Reg.LEDGER_DATA0 + 4 * ((word + i) % LEDGER_DATA_WORDS) for i in range(LEDGER_DATA_WORDS)])]
+    loads = {load - read_cycle for load in env.model.ledger_load_cycles()}
+    pattern = tuple(cycle - read_cycle for cycle in slots if -8 <= cycle - read_cycle <= DEBUG_READ_CYCLES)
+    return write_cycle - read_cycle, words[0], loads, pattern
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def ledger_data_write_meets_the_load(dut):
+    env = Env(dut)
+    rng = random.Random(41)
+    await env.start()
+    env.outputs_ready()
+    account, instrument = 1, 3
+    await env.write_ok(Reg.CONTROL, 1)
+    await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
+    for i, value in enumerate(LOAD_ENTRY):
+        await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, value)
+    await env.write_ok(Reg.LEDGER_WRITE, 0)
+    loaded = env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+
+    # Sweep the write across the load, one trial per offset from the read's BVALID
+    trials = []
+    for word in range(LEDGER_DATA_WORDS):
+        field = LEDGER_DATA_FIELDS[word]
+        background = (loaded[word] ^ 0xA5A5A5A5) & MASK32
+        data = ~loaded[word] & MASK32
+        for strobe in LOAD_STROBES:
+            for delay in range(1, 40):
+                offset, seen, loads, pattern = await ledger_load_trial(env, rng, word, strobe, delay, background,
+                                                                       data)
+                trials.append((word, strobe, offset, seen, loads, pattern, background, data, field))
+                if offset > DEBUG_READ_CYCLES + 2:
+                    break
+
+    # Exactly one load cycle explains every trial. The model allows none past the bound, so a later load fails
+    # its read checks.
+    common = set(range(DEBUG_READ_CYCLES + 1))
+    sweeps = {}
+    for word, strobe, offset, seen, loads, *_ in trials:
+        common &= loads
+        kind = "M" if max(loads) <= offset else "L" if min(loads) > offset else "?"
+        sweeps.setdefault((word, strobe), []).append((offset, kind))
+    for (word, strobe), row in sweeps.items():
+        env.log.info("word %d strobe %#x (offset, merged or loaded): %s", word, strobe,
+                     " ".join(f"{offset}{kind}" for offset, kind in row))
+    patterns = {trial[5] for trial in trials}
+    env.log.info("slot cycles from the read's BVALID: %s", sorted(patterns))
+    env.log.info("load offsets that explain every trial: %s", sorted(common))
+    env.finish()
+
+    assert len(patterns) == 1, f"the traffic around the read differed between trials: {sorted(patterns)}"
+    assert len(common) == 1, f"load offsets that explain every trial: {sorted(common)}"
+    load = common.pop()
+    uncovered = []
+    for (word, strobe), row in sweeps.items():
+        offsets = sorted({offset for offset, _ in row})
+        if offsets[0] >= load or offsets[-1] <= DEBUG_READ_CYCLES or len(offsets) != offsets[-1] - offsets[0] + 1:
+            uncovered.append((word, strobe, offsets))
+    assert not uncovered, f"sweeps with a gap or not across the load: {uncovered}"
+
+    # The write in the load cycle keeps its strobed bytes and takes the loaded value in the rest
+    wrong = []
+    for word, strobe, offset, seen, _, _, background, data, field in trials:
+        if offset != load:
+            continue
+        merged = lanes(loaded[word], data, strobe) & field
+        if seen != merged or merged in (loaded[word], lanes(background, data, strobe) & field):
+            wrong.append((word, hex(strobe), hex(seen), hex(merged)))
+    assert not wrong, f"write in the load cycle (word, strobe, read, expected): {wrong}"

@@ -152,8 +152,9 @@ the layout settings and the figures in full.
   run at sizes below the parameter range (see the test plan).
 - Bucket levels have no observation point, so at the top level a wrong level
   shows only through a later verdict.
-- A LEDGER_DATA write that meets the load of a ledger debug read is not checked
-  byte by byte by the model.
+- The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
+  write across it, so a load that wrongly kept the loaded value in the written
+  bytes would pass as a correct load one cycle later.
 - The rarest interaction bins are hit only three times, so a change to the
   random stimulus can empty one and fail `make coverage`.
 - Each mutant runs against one test on the small set only. M41 (the reset
