@@ -131,7 +131,7 @@ REPORT_KINDS = {
 
 
 class CommitRecord(NamedTuple):
-    """What one slot's commit did to the ledger and the open-order table, as the model applied it."""
+    """What one slot's commit did to the ledger, the open-order table and the rate buckets, as the model applied it."""
 
     slot: int  # ready-cycle index of the commit
     cycle: int
@@ -144,6 +144,8 @@ class CommitRecord(NamedTuple):
     ledger: Optional[LedgerEntry]  # None when the commit does not write the ledger
     oot: Optional[list]  # four ways, None for a free way; None when the commit does not write the row
     event: object  # the Order or Report that committed
+    account_bucket: Optional[tuple] = None  # (level, last window) written to the order's account; None when unwritten
+    global_bucket: Optional[tuple] = None  # (level, last window) written to the global bucket
 
 
 @dataclass
@@ -875,6 +877,10 @@ class GateModel:
                 key = None
         ledger = self.ledger_entry(*key) if writes_ledger else None
         oot = [None if way is None else replace(way) for way in self.oot[index_set]] if writes_oot else None
+        account_bucket = global_bucket = None
+        if kind == "order_pass":
+            account_bucket = self.buckets[event.fields.account]
+            global_bucket = self.global_bucket
         return CommitRecord(
             slot=index,
             cycle=self.cycle,
@@ -887,6 +893,8 @@ class GateModel:
             ledger=ledger,
             oot=oot,
             event=event,
+            account_bucket=account_bucket,
+            global_bucket=global_bucket,
         )
 
     def _commit_order(self, order):

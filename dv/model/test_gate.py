@@ -376,6 +376,25 @@ class ModelTests(unittest.TestCase):
         b.drain()
         self.assertEqual(b.verdicts()[5:], [21])
 
+    def test_commit_record_buckets(self):
+        b = self.b
+        b.configure(depth=2, refill=2, window_length=1000, global_rate=(3, 1))
+        b.idle(4000)
+        records = []
+        b.model.commit_hooks.append(records.append)
+        for token in (1, 2, 3):
+            b.order(**base(token=token, quantity=1))
+        b.drain()
+        b.report(ReportType.ACK, 1)
+        b.drain()
+        self.assertEqual([r.kind for r in records], ["order_pass", "order_pass", "order_reject", "ack"])
+        window = records[0].event.window
+        self.assertGreaterEqual(window, 3)
+        self.assertEqual(records[1].event.window, window)
+        self.assertEqual([r.account_bucket for r in records], [(1, window), (0, window), None, None])
+        self.assertEqual([r.global_bucket for r in records], [(2, window), (1, window), None, None])
+        self.assertEqual(b.model.buckets[1], (0, window))
+
     def test_kill_pin_timing(self):
         b = self.b
         b.configure()

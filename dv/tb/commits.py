@@ -1,9 +1,10 @@
-"""Per-event compare of the ledger and open-order table writes against the model's commit records."""
+"""Per-event compare of the ledger, open-order table and bucket writes against the model's commit records."""
 
 import os
 
 from model.gate import LedgerEntry
 from model.records import OOT_WAYS, SIDE_BUY, SIDE_SELL, ReportType, to_signed
+from tb.buckets import BucketCompare
 
 EVENT_NONE = 0
 EVENT_ORDER = 1
@@ -73,6 +74,7 @@ class CommitMonitor:
         self.oot_valid = dut.u_oot.write_r
         self.oot_address = dut.u_oot.u_table.i_write_address
         self.oot_data = dut.u_oot.u_table.i_wdata
+        self.buckets = BucketCompare(dut, env.accounts, self._error)
 
         self.records = []
         self.pending = None
@@ -104,6 +106,7 @@ class CommitMonitor:
             if self.pending is not None:
                 self.discarded += 1
             self.pending = None
+            self.buckets.reset()
             return
 
         self._check_writes(self.pending)
@@ -126,9 +129,12 @@ class CommitMonitor:
             self.unpaired += 1
             self._error(record, f"the gate commits nothing (advance {advance}, event_s7 kind "
                         f"{KIND_NAMES.get(event.kind, event.kind)})")
+            self.buckets.expect(record)
             return
         if record is not None:
             self._check_event(record, event)
+            self.buckets.before_write(record)
+            self.buckets.expect(record)
             self.pending = record
 
     def _check_event(self, record, event):
@@ -157,6 +163,8 @@ class CommitMonitor:
                 self.model.error(f"commit monitor: open-order write of {self._seen_oot()} with no commit in the "
                                  f"cycle before")
             return
+
+        self.buckets.after_write(record, int(self.advance.value))
 
         self.ledger_compares += 1
         self.ledger_writes += ledger_valid
@@ -273,19 +281,28 @@ class CommitMonitor:
         if self.pending is not None:
             self.unchecked += 1
             self.pending = None
+        buckets = self.buckets
         self.log.info(
-            "per-event compares: ledger %d (%d writes), open-order %d (%d writes) over %d commits, "
-            "%d discarded by reset, %d unchecked at the end",
+            "per-event compares: ledger %d (%d writes), open-order %d (%d writes), buckets %d (%d writes, "
+            "%d held before the write, %d into a stalled cycle) over %d commits, %d discarded by reset, "
+            "%d unchecked at the end",
             self.ledger_compares,
             self.ledger_writes,
             self.oot_compares,
             self.oot_writes,
+            buckets.compares,
+            buckets.writes,
+            buckets.held,
+            buckets.stalled,
             self.commits,
             self.discarded,
             self.unchecked,
         )
-        if self.model_commits and not (self.ledger_compares and self.oot_compares):
+        if self.model_commits and not (self.ledger_compares and self.oot_compares and buckets.compares):
             self.model.error(f"commit monitor: {self.model_commits} commits but no per-event compare was made")
+        if buckets.compares != self.ledger_compares:
+            self.model.error(f"commit monitor: {buckets.compares} bucket compares for {self.ledger_compares} "
+                             "ledger compares")
         if self.commits != self.model_commits:
             self.model.error(f"commit monitor: {self.commits} commit records for {self.model_commits} model commits")
         accounted = self.ledger_compares + self.discarded + self.unpaired + self.unchecked
@@ -294,4 +311,5 @@ class CommitMonitor:
                              f"{self.discarded} discarded by reset, {self.unpaired} unpaired and "
                              f"{self.unchecked} left unchecked")
         return dict(ledger=self.ledger_compares, oot=self.oot_compares, commits=self.commits,
-                    ledger_writes=self.ledger_writes, oot_writes=self.oot_writes)
+                    ledger_writes=self.ledger_writes, oot_writes=self.oot_writes, buckets=buckets.compares,
+                    bucket_writes=buckets.writes, bucket_writes_stalled=buckets.stalled)
