@@ -196,6 +196,10 @@ their names and meaning.
      - set index
    * - ``prg_top.u_oot.u_table.i_wdata``
      - the new row, four ways with way 0 in the low bits
+   * - ``prg_top.u_rate.account_bucket_r``
+     - the account buckets, one ``bucket_t`` per account, indexed by account
+   * - ``prg_top.u_rate.global_bucket_r``
+     - the global bucket (``bucket_t``)
 
 A slot commits in a cycle in which ``advance`` is high and ``event_s7`` holds
 an order or a report. Both tables write a commit in the next clock cycle,
@@ -206,6 +210,13 @@ ack of a way that is already acked included, even where the row is unchanged.
 A rejected order and an unknown report write neither table. The write flags are low while
 an initialisation sweep or a restore writes the table, so the RAM ports carry
 a commit exactly when the flag is high.
+
+The buckets are registers, so they are observed directly rather than at a
+write port. A ``bucket_t`` (declared in prg_rate) holds the level (16 bits)
+above the last window (48 bits). A passing order that commits in cycle c
+writes its account's bucket and the global bucket at the edge that ends c,
+whether or not the next cycle is a ready cycle. Nothing else writes them
+except reset, which clears both to zero.
 
 Each open-order way is packed, from the most significant bit, as valid (1),
 acked (1), sell (1), tag (16 - log2(OPEN_ORDERS / 4)), account

@@ -66,6 +66,9 @@ build. The configuration names modules, so the write ports of the reference
 table are readable too. Right after the model applies a slot's commit it passes
 a commit record to its commit hooks. The record holds the kind, ledger key,
 set, reason, and the ledger entry and open-order row that the commit writes.
+For a passing order it also holds the level and last window that the order
+writes to its account bucket and to the global bucket. The bucket compare is
+kept in dv/tb/buckets.py and driven by the commit monitor.
 
 In every cycle out of reset the monitor checks the following:
 
@@ -80,26 +83,38 @@ In every cycle out of reset the monitor checks the following:
   the way packing of the design notes. Only the valid bit of a free way is
   compared.
 - A write flag that is high with no commit in the cycle before is an error.
+- For a passing order, its account bucket and the global bucket still hold
+  the model's values from before the order in the commit cycle.
+- In the next clock cycle every account bucket and the global bucket equal
+  the model's, level and last window, after every commit. The buckets have no
+  write flag, so this whole-state compare is what finds a write to another
+  account or a write with no passing order behind it.
 
 Which tables a commit writes follows the state-change table of the interface
 specification. A passing order and a known partial fill, fill, cancel or reject
 write both tables, a known ack writes only its row, and a rejected order or an
 unknown report writes nothing. A repeated ack therefore rewrites an unchanged
-row.
+row. Only a passing order writes the buckets.
 
 Cycles in reset are not compared, and a commit whose write cycle falls in
-reset is counted as discarded. Each test logs at its end the number of ledger
-and open-order compares, the writes among them and the discarded commits. A
-test fails when the model committed events and the monitor made no compare, or
-when a commit is neither compared nor discarded. A gate-level run
-(PRG_GATE_LEVEL=1) has no internal signals, so the monitor is not started there
-and the environment logs one line saying that the compare is off.
+reset is counted as discarded. Reset returns the expected buckets to zero.
+Each test logs at its end the number of ledger, open-order and bucket
+compares, the writes among them, the bucket writes that fell in a stalled
+cycle and the discarded commits. A test fails when the model committed events
+and the monitor made no compare, when a commit is neither compared nor
+discarded, or when the bucket compares differ in number from the ledger
+compares. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
+monitor is not started there and the environment logs one line saying that the
+compare is off.
 
-In the latest run of dv/run.py over the five default sets all 61 test runs
-passed with the compare in place. The table gives the commits compared on the
-small and default sets, summed over each module's tests. Each commit is one
-ledger compare and one open-order compare, so the two counts are equal, and
-the write columns count the compares in which a write was expected and seen.
+The table gives the commits compared in a run of dv/run.py over the small and
+default sets, in which all 61 test runs passed, summed over each module's
+tests. Each commit is one ledger, one open-order and one bucket compare, so the
+compare counts are equal. The ledger and open-order write columns count the
+compares in which a write was expected and seen, and the bucket column counts
+the passing orders. Of the bucket writes, 720 fell in a cycle that was not a
+ready cycle, most of them in test_random (389 on the small set and 268 on the
+default set).
 test_corners, test_stateful and test_reset run on the small set only.
 
 .. list-table::
@@ -110,71 +125,85 @@ test_corners, test_stateful and test_reset run on the small set only.
      - Commits compared
      - Ledger writes
      - Open-order writes
+     - Bucket writes
    * - test_corners
      - small
      - 524
      - 319
      - 347
+     - 186
    * - test_random
      - small
-     - 4430
-     - 2132
-     - 2444
+     - 10649
+     - 4552
+     - 5239
+     - 1799
    * - test_random
      - default
-     - 4414
-     - 2135
-     - 2423
+     - 10623
+     - 4021
+     - 4579
+     - 1540
    * - test_registers
      - small
-     - 866
-     - 717
-     - 780
+     - 912
+     - 742
+     - 805
+     - 505
    * - test_registers
      - default
-     - 1442
-     - 1291
-     - 1353
+     - 1488
+     - 1316
+     - 1378
+     - 1078
    * - test_reset
      - small
      - 196 (2 discarded)
      - 98
      - 103
+     - 77
    * - test_review
      - small
      - 112
      - 57
      - 81
+     - 23
    * - test_review
      - default
      - 112
      - 57
      - 81
+     - 23
    * - test_smoke
      - small
      - 14
      - 6
      - 7
+     - 4
    * - test_smoke
      - default
      - 14
      - 6
      - 7
+     - 4
    * - test_stateful
      - small
      - 930
      - 186
      - 203
+     - 109
    * - test_throughput
      - small
      - 3002
      - 2257
      - 2573
+     - 1076
    * - test_throughput
      - default
      - 3002
      - 2655
      - 2997
+     - 1500
 
 Assertions
 ~~~~~~~~~~
@@ -1253,8 +1282,6 @@ steered again.
 What is not checked
 -------------------
 
-- Bucket levels have no observation point, so at the top level a wrong level
-  shows only through a later verdict.
 - Only the smoke and throughput tests run on the max set.
 - A LEDGER_DATA write that meets the load of a ledger debug read is not
   checked byte by byte. The model stops checking the data registers until the
