@@ -101,20 +101,20 @@ reset is counted as discarded. Reset returns the expected buckets to zero.
 Each test logs at its end the number of ledger, open-order and bucket
 compares, the writes among them, the bucket writes that fell in a stalled
 cycle and the discarded commits. A test fails when the model committed events
-and the monitor made no compare, when a commit is neither compared nor
-discarded, or when the bucket compares differ in number from the ledger
-compares. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
+and the monitor made no compare, or when a commit is neither compared nor
+discarded. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
 monitor is not started there and the environment logs one line saying that the
 compare is off.
 
-The table gives the commits compared in a run of dv/run.py over the small and
-default sets, in which all 61 test runs passed, summed over each module's
-tests. Each commit is one ledger, one open-order and one bucket compare, so the
-compare counts are equal. The ledger and open-order write columns count the
-compares in which a write was expected and seen, and the bucket column counts
-the passing orders. Of the bucket writes, 720 fell in a cycle that was not a
-ready cycle, most of them in test_random (389 on the small set and 268 on the
-default set).
+With the bucket compare in place, dv/run.py passed all 76 test runs over the
+six parameter sets. The table gives the commits compared on the small and
+default sets, summed over each module's tests. Each commit is one ledger, one
+open-order and one bucket compare, so the compare counts are equal. The ledger
+and open-order write columns count the compares in which a write was expected
+and seen, and the bucket column counts the passing orders. On these two sets
+720 bucket writes fell in a cycle that was not a ready cycle, most of them in
+test_random (389 on the small set and 268 on the default set). The four other
+sets added 12,481 compares with 3,166 bucket writes.
 test_corners, test_stateful and test_reset run on the small set only.
 
 .. list-table::

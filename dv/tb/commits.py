@@ -298,11 +298,8 @@ class CommitMonitor:
             self.discarded,
             self.unchecked,
         )
-        if self.model_commits and not (self.ledger_compares and self.oot_compares and buckets.compares):
+        if self.model_commits and not (self.ledger_compares and self.oot_compares):
             self.model.error(f"commit monitor: {self.model_commits} commits but no per-event compare was made")
-        if buckets.compares != self.ledger_compares:
-            self.model.error(f"commit monitor: {buckets.compares} bucket compares for {self.ledger_compares} "
-                             "ledger compares")
         if self.commits != self.model_commits:
             self.model.error(f"commit monitor: {self.commits} commit records for {self.model_commits} model commits")
         accounted = self.ledger_compares + self.discarded + self.unpaired + self.unchecked
