@@ -39,14 +39,15 @@ elab:
 # TESTS
 # The tests run on coverage builds, so make coverage only merges and checks the data they leave.
 TEST_BUILD = $(BUILD)
+TEST_JOBS ?= 8
 
 test: test-unit test-top
 
 test-top:
-	python3 dv/run.py --build $(TEST_BUILD)/top --coverage
+	python3 dv/run.py --build $(TEST_BUILD)/top --coverage --jobs $(TEST_JOBS)
 
 test-unit:
-	python3 dv/unit/run.py $(TEST_BUILD)/unit --coverage
+	python3 dv/unit/run.py $(TEST_BUILD)/unit --coverage --jobs $(TEST_JOBS)
 
 clean:
 	rm -rf $(BUILD)

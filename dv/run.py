@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Build the gate with Verilator and run the top-level cocotb tests.
 
-Usage: python3 dv/run.py [--build DIR] [--rtl DIR] [--only NAME,...] [--sets NAME,...] [--coverage] [--list]
+Usage: python3 dv/run.py [--build DIR] [--rtl DIR] [--only NAME,...] [--sets NAME,...] [--coverage] [--jobs N] [--list]
 """
 
 import argparse
+import concurrent.futures
 import hashlib
 import json
 import os
@@ -13,6 +14,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -53,6 +55,10 @@ PLAN = [
 ]
 
 SEED = 20240611
+
+# Builds and simulations at once. A simulation takes one core and a build two (make -j2).
+DEFAULT_JOBS = 8
+
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -275,6 +281,135 @@ def span(table):
     return f"min {values[0]}, median {median}, max {values[-1]} over {count} orders"
 
 
+# PARALLEL RUNS
+
+
+class Runs:
+    """Builds each parameter set once and runs its simulations, up to a given number of jobs at once.
+
+    Every simulation has a work folder of its own, the build folder's MODULE subfolder, and writes its results,
+    statistics and coverage data there.
+    """
+
+    def __init__(self, build_root, rtl, build_args, coverage, parallel):
+        self.build_root = build_root
+        self.rtl = rtl
+        self.build_args = build_args
+        self.coverage = coverage
+        self.parallel = max(1, parallel)
+        self.processes = {}
+        self.lock = threading.Lock()
+
+    def folder(self, set_name):
+        return self.build_root / (f"{set_name}-coverage" if self.coverage else set_name)
+
+    def build_set(self, set_name):
+        start = time.time()
+        try:
+            build(self.folder(set_name), self.rtl, PARAMETER_SETS[set_name], self.build_args)
+            note = None
+        except BaseException as exc:  # the runner raises SystemExit or CalledProcessError on errors
+            note = f"build failed ({type(exc).__name__}), see {self.folder(set_name) / 'build.log'}"
+        return note, time.time() - start
+
+    def simulate(self, job):
+        module, set_name, limit, picked, filtered, extra_env = job
+        build_dir = self.folder(set_name)
+        work = build_dir / module
+        env = dict(os.environ)
+        env.update(extra_env)
+        env["PRG_TESTCASE"] = ",".join(picked) if filtered else ""
+        env["PRG_STATS"] = str(work / STATS_FILE)
+        env["PRG_MODULE"] = module
+        cmd = [sys.executable, str(Path(__file__).resolve()), "--child", str(build_dir), set_name, module,
+               str(work / "results.xml")] + (["--coverage"] if self.coverage else [])
+        start = time.time()
+        note = None
+        try:
+            with open(work / "run.log", "w") as log:
+                proc = subprocess.Popen(cmd, env=env, start_new_session=True, stdout=log, stderr=subprocess.STDOUT)
+                with self.lock:
+                    self.processes[proc.pid] = proc
+                try:
+                    proc.wait(timeout=limit)
+                except subprocess.TimeoutExpired:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                    proc.wait()
+                    note = f"timeout after {limit} s"
+                finally:
+                    with self.lock:
+                        del self.processes[proc.pid]
+        except OSError as exc:
+            note = f"could not start the simulation ({exc})"
+        return note, time.time() - start
+
+    def stop(self):
+        with self.lock:
+            for proc in self.processes.values():
+                if proc.poll() is None:
+                    os.killpg(proc.pid, signal.SIGKILL)
+
+    def run(self, jobs, missing):
+        """Runs every job and returns, per job index, its note and whether it ran.
+
+        Sets with the largest tables come first, because their initialisation sweeps make their simulations
+        the longest. A simulation starts as soon as its set is built and a job is free.
+        """
+        def priority(name):
+            params = PARAMETER_SETS[name]
+            return -params["ACCOUNTS"] * params["INSTRUMENTS"], list(PARAMETER_SETS).index(name)
+
+        sets = sorted({job[1] for job in jobs}, key=priority)
+        queue = []
+        for set_name in sets:
+            queue.append(("build", set_name))
+            queue += [("sim", index) for index, job in enumerate(jobs) if job[1] == set_name]
+
+        built = {}
+        if missing:
+            for set_name in sets:
+                built[set_name] = f"missing tools: {', '.join(missing)}"
+                print(f"build {set_name}: {built[set_name]} in 0 s", flush=True)
+        finished = {}
+        running = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=self.parallel) as pool:
+            try:
+                while queue or running:
+                    for task in list(queue):
+                        if len(running) >= self.parallel:
+                            break
+                        kind, key = task
+                        if kind == "build":
+                            if key not in built:
+                                running[pool.submit(self.build_set, key)] = task
+                        elif jobs[key][1] not in built:
+                            continue
+                        elif built[jobs[key][1]] is None:
+                            running[pool.submit(self.simulate, jobs[key])] = task
+                        else:
+                            finished[key] = (built[jobs[key][1]], False)
+                            print(f"{jobs[key][0]}@{jobs[key][1]}: 0 s", flush=True)
+                        queue.remove(task)
+                    if not running:
+                        break
+                    done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+                    for future in done:
+                        kind, key = running.pop(future)
+                        note, seconds = future.result()
+                        if kind == "build":
+                            built[key] = note
+                            print(f"build {key}: {'ok' if note is None else note} in {seconds:.0f} s", flush=True)
+                        else:
+                            finished[key] = (note, True)
+                            print(f"{jobs[key][0]}@{jobs[key][1]}: {seconds:.0f} s", flush=True)
+            except BaseException:
+                self.stop()
+                raise
+        for index, job in enumerate(jobs):
+            finished.setdefault(index, ("not scheduled", False))
+        return finished
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", default=str(ROOT / "build" / "top"), help="build folder")
@@ -283,6 +418,8 @@ def main():
     parser.add_argument("--sets", default="", help=f"parameter sets to run, of {', '.join(PARAMETER_SETS)} "
                         f"(default {','.join(DEFAULT_SETS)})")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--jobs", type=int, default=DEFAULT_JOBS,
+                        help=f"builds and simulations run at once (default {DEFAULT_JOBS})")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--child", nargs=4, help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -321,6 +458,13 @@ def main():
             if set_name in sets and picked:
                 jobs.append((module, set_name, limit, picked, filtered, extra_env))
 
+    pairs = [(module, set_name) for module, set_name, *_ in jobs]
+    shared = sorted({f"{module}@{set_name}" for module, set_name in pairs if pairs.count((module, set_name)) > 1})
+    if shared:
+        # Two runs of one module on one set would share a work folder and its coverage file
+        print(f"the plan runs {', '.join(shared)} more than once")
+        return 1
+
     if args.list:
         for module, set_name, _, picked, _, _ in jobs:
             for name in picked:
@@ -350,51 +494,24 @@ def main():
             print(errors[-2000:])
         rows.append(("model.test_gate", "-", shown, None, f"{time.time() - start:.1f}", ""))
     missing = [tool for tool in ("verilator", "make", "g++") if shutil.which(tool) is None]
-    built = {}
-    for module, set_name, limit, picked, filtered, extra_env in jobs:
-        build_dir = build_root / (f"{set_name}-coverage" if args.coverage else set_name)
-        if set_name not in built:
-            start = time.time()
-            if missing:
-                built[set_name] = f"missing tools: {', '.join(missing)}"
-            else:
-                try:
-                    build(build_dir, rtl, PARAMETER_SETS[set_name], build_args)
-                    built[set_name] = None
-                except BaseException as exc:  # the runner raises SystemExit or CalledProcessError on errors
-                    built[set_name] = f"build failed ({type(exc).__name__}), see {build_dir / 'build.log'}"
-            print(f"build {set_name}: {'ok' if built[set_name] is None else built[set_name]} "
-                  f"in {time.time() - start:.0f} s", flush=True)
-        work = build_dir / module
-        results = work / "results.xml"
-        for stale in (results, work / STATS_FILE, work / COVERAGE_FILE, work / "interactions.jsonl"):
+    runs = Runs(build_root, rtl, build_args, args.coverage, args.jobs)
+    for module, set_name, *_ in jobs:
+        work = runs.folder(set_name) / module
+        for stale in (work / "results.xml", work / STATS_FILE, work / COVERAGE_FILE, work / "interactions.jsonl"):
             if stale.exists():
                 stale.unlink()
         work.mkdir(parents=True, exist_ok=True)
-        note = built[set_name]
-        elapsed = 0.0
-        if note is None:
-            env = dict(os.environ)
-            env.update(extra_env)
-            env["PRG_TESTCASE"] = ",".join(picked) if filtered else ""
-            env["PRG_STATS"] = str(work / STATS_FILE)
-            env["PRG_MODULE"] = module
-            cmd = [sys.executable, str(Path(__file__).resolve()), "--child", str(build_dir), set_name, module,
-                   str(results)] + (["--coverage"] if args.coverage else [])
-            start = time.time()
-            proc = subprocess.Popen(cmd, env=env, start_new_session=True,
-                                    stdout=open(work / "run.log", "w"), stderr=subprocess.STDOUT)
-            try:
-                proc.wait(timeout=limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                note = f"timeout after {limit} s"
-            elapsed = time.time() - start
+    finished = runs.run(jobs, missing)
+
+    # RESULTS IN PLAN ORDER
+    for index, (module, set_name, limit, picked, filtered, extra_env) in enumerate(jobs):
+        work = runs.folder(set_name) / module
+        note, ran = finished[index]
+        if ran:
             targets.add(set_name, work / STATS_FILE)
             if args.coverage and (work / COVERAGE_FILE).exists():
                 coverage_files.append(work / COVERAGE_FILE)
-        outcome = parse_results(results)
+        outcome = parse_results(work / "results.xml")
         for name in picked:
             full = f"{module}.{name}"
             listed = is_known(known, full, set_name)
@@ -413,7 +530,6 @@ def main():
             else:
                 shown = status
             rows.append((full, set_name, shown, sim_ns, wall, (note or "sim exited early") if status == "NOT RUN" else ""))
-        print(f"{module}@{set_name}: {elapsed:.0f} s", flush=True)
 
     width = max([len(r[0]) for r in rows] + [10])
     print()
