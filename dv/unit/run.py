@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import sys
 from pathlib import Path
 
@@ -50,6 +51,9 @@ BUILD_ARGS = [
 ]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
+# Builds and tests at once. A test takes one core and a build two (make -j2).
+DEFAULT_JOBS = 8
+
 
 def read_known_issues():
     """Listed names of unit tests, as unit.UNIT.TEST, optionally with @CONFIG."""
@@ -72,58 +76,130 @@ def sources(unit, rtl):
     return files, missing
 
 
-def run_unit(unit, config_name, build_root, rtl, selected, seed, coverage=False):
+def unit_tests(unit, config_name, selected):
     config = CONFIGS[config_name]
     tests = [t for t in UNITS[unit]["tests"] if config["tests"] is None or t in config["tests"]]
     if selected:
         tests = [t for t in tests if t in selected]
-    if not tests:
-        return []
-    files, missing = sources(unit, rtl)
-    if missing:
-        print(f"{unit}/{config_name}: cannot run, missing {', '.join(missing)}")
-        return [(unit, config_name, test, "not run") for test in tests]
+    return tests
 
-    build_dir = build_root / f"{unit}_{config_name}{'_coverage' if coverage else ''}"
-    sys.path[:0] = [str(UNIT_DIR), str(UNIT_DIR / unit), str(UNIT_DIR / "oot")]
-    runner = get_runner("verilator")
-    runner.build(
-        sources=files,
-        includes=[rtl],
-        hdl_toplevel=UNITS[unit]["top"],
-        parameters={name: config["params"][name] for name in UNITS[unit]["params"]},
-        build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []),
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+
+def build_dir_of(unit, config_name, build_root, coverage):
+    return build_root / f"{unit}_{config_name}{'_coverage' if coverage else ''}"
+
+
+def build_unit(unit, config_name, build_root, rtl, coverage):
+    """Builds one unit bench; returns the build log and the error, if any."""
+    config = CONFIGS[config_name]
+    build_dir = build_dir_of(unit, config_name, build_root, coverage)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "build.log"
+    log.unlink(missing_ok=True)
+    error = None
+    try:
+        get_runner("verilator").build(
+            sources=sources(unit, rtl)[0],
+            includes=[rtl],
+            hdl_toplevel=UNITS[unit]["top"],
+            parameters={name: config["params"][name] for name in UNITS[unit]["params"]},
+            build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []),
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            log_file=log,
+        )
+    except BaseException as exception:  # the runner raises SystemExit when Verilator is missing
+        error = exception
+    return (log.read_text(errors="replace") if log.exists() else ""), error
+
+
+def run_test(unit, config_name, test, build_root, seed, coverage):
+    """Runs one test in its own folder under the build; returns its state and its output."""
+    config = CONFIGS[config_name]
+    build_dir = build_dir_of(unit, config_name, build_root, coverage)
+    work = build_dir / test
+    work.mkdir(exist_ok=True)
+    log = work / "sim.log"
+    log.unlink(missing_ok=True)
+    results = build_dir / f"results_{test}.xml"
+    results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if coverage:
+        # Every simulation writes its data on exit, so each test gets its own file
+        coverage_file = build_dir / f"coverage_{test}.dat"
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+    note = ""
+    try:
+        get_runner("verilator").test(
+            test_module=UNITS[unit]["module"],
+            hdl_toplevel=UNITS[unit]["top"],
+            hdl_toplevel_lang="verilog",
+            testcase=test,
+            seed=seed,
+            plusargs=plusargs,
+            extra_env={f"PRG_{name}": str(value) for name, value in config["params"].items()},
+            build_dir=build_dir,
+            test_dir=work,
+            results_xml=str(results),
+            log_file=log,
+        )
+    except Exception as error:
+        # An assertion stops Verilator with a non-zero exit, after cocotb has written its result
+        note = f"{unit}/{config_name}/{test}: simulator exited abnormally: {error}\n"
+    total, failed = get_results(results) if results.exists() else (0, 0)
+    state = "pass" if total == 1 and failed == 0 else "FAIL" if total else "not run"
+    output = log.read_text(errors="replace") if log.exists() else ""
+    return state, output + note
+
+
+def run_all(pairs, build_root, rtl, selected, seed, coverage, jobs):
+    """Builds every unit and configuration and runs their tests, up to jobs at once.
+
+    Each log is printed whole when its build or test ends. Returns (unit, config, test, state) in the order of
+    pairs and tests.
+    """
+    states = {}
+    tests = {pair: unit_tests(*pair, selected) for pair in pairs}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        running = {}
+        for unit, config_name in pairs:
+            if not tests[(unit, config_name)]:
+                continue
+            missing = sources(unit, rtl)[1]
+            if missing:
+                print(f"{unit}/{config_name}: cannot run, missing {', '.join(missing)}")
+                states.update({(unit, config_name, test): "not run" for test in tests[(unit, config_name)]})
+                continue
+            future = pool.submit(build_unit, unit, config_name, build_root, rtl, coverage)
+            running[future] = (unit, config_name, None)
+        while running:
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                unit, config_name, test = running.pop(future)
+                if test is None:
+                    output, error = future.result()
+                    print(output, end="", flush=True)
+                    if error is not None:
+                        print(f"{unit}/{config_name}: build or run failed: {error}", flush=True)
+                        states[(unit, config_name, "build")] = "not run"
+                        continue
+                    for name in tests[(unit, config_name)]:
+                        job = pool.submit(run_test, unit, config_name, name, build_root, seed, coverage)
+                        running[job] = (unit, config_name, name)
+                    continue
+                try:
+                    state, output = future.result()
+                except Exception as error:
+                    state, output = "not run", f"{unit}/{config_name}/{test}: build or run failed: {error}\n"
+                print(output, end="", flush=True)
+                states[(unit, config_name, test)] = state
+
     outcome = []
-    for test in tests:
-        results = build_dir / f"results_{test}.xml"
-        results.unlink(missing_ok=True)
-        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        if coverage:
-            # Every simulation writes its data on exit, so each test gets its own file
-            coverage_file = build_dir / f"coverage_{test}.dat"
-            coverage_file.unlink(missing_ok=True)
-            plusargs.append(f"+verilator+coverage+file+{coverage_file}")
-        try:
-            runner.test(
-                test_module=UNITS[unit]["module"],
-                hdl_toplevel=UNITS[unit]["top"],
-                testcase=test,
-                seed=seed,
-                plusargs=plusargs,
-                extra_env={f"PRG_{name}": str(value) for name, value in config["params"].items()},
-                build_dir=build_dir,
-                test_dir=build_dir,
-                results_xml=str(results),
-            )
-        except Exception as error:
-            # An assertion stops Verilator with a non-zero exit, after cocotb has written its result
-            print(f"{unit}/{config_name}/{test}: simulator exited abnormally: {error}")
-        total, failed = get_results(results) if results.exists() else (0, 0)
-        state = "pass" if total == 1 and failed == 0 else "FAIL" if total else "not run"
-        outcome.append((unit, config_name, test, state))
+    for unit, config_name in pairs:
+        if (unit, config_name, "build") in states:
+            outcome.append((unit, config_name, "build", "not run"))
+        outcome += [(unit, config_name, test, states[(unit, config_name, test)]) for test in tests[(unit, config_name)]
+                    if (unit, config_name, test) in states]
     return outcome
 
 
@@ -136,6 +212,8 @@ def main():
     parser.add_argument("--seed", type=int, default=20240611, help="random seed")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder, for example a mutated copy")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
+    parser.add_argument("--jobs", type=int, default=DEFAULT_JOBS,
+                        help=f"builds and tests run at once (default {DEFAULT_JOBS})")
     args = parser.parse_args()
 
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
@@ -146,15 +224,10 @@ def main():
         for stale in build_root.glob("*_coverage/coverage*.dat"):
             stale.unlink()
 
-    outcome = []
-    for unit in args.unit or ["oot", "ledger"]:
-        for config_name in args.config or ["small", "large"]:
-            try:
-                outcome += run_unit(unit, config_name, build_root, Path(args.rtl).resolve(), args.test, args.seed,
-                                   args.coverage)
-            except Exception as error:
-                print(f"{unit}/{config_name}: build or run failed: {error}")
-                outcome.append((unit, config_name, "build", "not run"))
+    sys.path[:0] = [str(UNIT_DIR), str(UNIT_DIR / "oot"), str(UNIT_DIR / "ledger")]
+    pairs = [(unit, config_name) for unit in args.unit or ["oot", "ledger"]
+             for config_name in args.config or ["small", "large"]]
+    outcome = run_all(pairs, build_root, Path(args.rtl).resolve(), args.test, args.seed, args.coverage, args.jobs)
 
     # A listed failure counts as neither passed nor failed
     known = read_known_issues()
