@@ -2,7 +2,7 @@
 # One SymbiYosys task per entry, as unit/task. Any status other than PASS fails the target,
 # so a failed, undecided or timed-out proof stops make.
 FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
-# The longest come first so that two parallel jobs finish close together.
+# The longest come first so that the parallel jobs finish close together.
 FORMAL_PROOFS := prg_ingress/orders prg_oot/wide prg_ledger/wide prg_oot/prove \
 	prg_ingress/reports prg_egress/prove prg_ledger/prove prg_oot/cover prg_ingress/slots \
 	prg_egress/cover prg_ledger/cover prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 \
@@ -60,13 +60,14 @@ endef
 $(foreach sim,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(sim))))
 
 # TARGET
-# The pieces run two at a time, which keeps the whole target near seven minutes.
+# Every proof engine and Verilator run is single-threaded, so the pieces run FORMAL_JOBS at a time.
+FORMAL_JOBS ?= 4
 FORMAL_PIECES := $(addprefix formal-proof-,$(subst /,-,$(FORMAL_PROOFS))) \
 	$(addprefix formal-sim-,$(FORMAL_SIMS))
 
 .PHONY: formal formal-pieces $(FORMAL_PIECES)
 
 formal:
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j2 formal-pieces
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) formal-pieces
 
 formal-pieces: $(FORMAL_PIECES)
