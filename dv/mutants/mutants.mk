@@ -1,5 +1,6 @@
 # MUTANTS
-MUTANT_JOBS ?= 4
+# Each mutant build runs make -j2, but its Verilator step, link and test are single-threaded.
+MUTANT_JOBS ?= 8
 
 .PHONY: mutants
 

@@ -103,20 +103,28 @@ def how_killed(folder):
     return "scoreboard or check"
 
 
-def baseline(test_names, base, work, timeout):
-    """Run every named test once on the unmutated copy, so a failure under a mutant means something."""
-    outcome = {}
+def baseline_top(test_names, base, work, timeout):
+    """Run the named top-level tests once on the unmutated copy, so a failure under a mutant means something."""
     (work / "baseline").mkdir(parents=True, exist_ok=True)
+    output = run(["python3", "dv/run.py", "--build", str(work / "baseline" / "top"), "--only", ",".join(test_names),
+                  "--sets", "small"], base, work / "baseline" / "top.log", timeout) or ""
+    return {name: test_outcome(name, output) for name in test_names}
+
+
+def baseline_unit(name, base, work, timeout):
+    """Run one unit test once on the unmutated copy, in a build folder of its own."""
+    (work / "baseline").mkdir(parents=True, exist_ok=True)
+    output = run(test_command(name, base, work / "baseline" / name), base, work / "baseline" / f"{name}.log",
+                 timeout) or ""
+    return {name: test_outcome(name, output)}
+
+
+def baseline(pool, test_names, base, work, timeout):
+    """Start the baseline runs in the pool, the top-level tests together and each unit test alone."""
     top = [name for name in test_names if not name.startswith("unit.")]
-    if top:
-        output = run(["python3", "dv/run.py", "--build", str(work / "baseline" / "top"), "--only", ",".join(top),
-                      "--sets", "small"], base, work / "baseline" / "top.log", timeout) or ""
-        outcome.update({name: test_outcome(name, output) for name in top})
-    for name in (name for name in test_names if name.startswith("unit.")):
-        folder = work / "baseline" / name
-        output = run(test_command(name, base, folder), base, work / "baseline" / f"{name}.log", timeout) or ""
-        outcome[name] = test_outcome(name, output)
-    return outcome
+    runs = [pool.submit(baseline_top, top, base, work, timeout)] if top else []
+    runs += [pool.submit(baseline_unit, name, base, work, timeout) for name in test_names if name.startswith("unit.")]
+    return runs
 
 
 def mutant(row, base, work, timeout):
@@ -262,7 +270,7 @@ def search(chosen, base, work, jobs, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"), help="build folder")
-    parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=8, help="mutants run at once")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
     parser.add_argument("--timeout", type=int, default=420, help="wall-clock limit of one mutant in seconds")
     parser.add_argument("--record", action="store_true", help="write results and notes into the table")
@@ -289,9 +297,11 @@ def main():
 
     tests = sorted({row["test"] for row in chosen if not row["note"].startswith("equivalent (eqy)")})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        reference = pool.submit(baseline, tests, base, work, args.timeout)
+        references = baseline(pool, tests, base, work, args.timeout)
         results = list(pool.map(lambda row: mutant(row, base, work, args.timeout), chosen))
-        reference = reference.result()
+        reference = {}
+        for future in references:
+            reference.update(future.result())
 
     failures = []
     waived = 0
