@@ -897,7 +897,7 @@ Running and results
      - the merge and the check below on the data that ``make test`` left,
        then the interaction bins
    * - ``make mutants``
-     - the 60 mutants, four at a time unless MUTANT_JOBS says otherwise
+     - the 60 mutants, eight at a time unless MUTANT_JOBS says otherwise
 
 A failure in either runner fails ``make test``. dv/run.py takes ``--only``
 with module or module.test names and ``--sets`` with parameter set names,
@@ -906,6 +906,13 @@ measured targets at the end. A failing test that is listed in
 dv/known_issues.txt is shown as a known failure and does not fail the run. The
 list is empty at present. dv/unit/run.py takes ``--unit``, ``--config`` and
 ``--test``.
+
+Both runners take ``--jobs`` (TEST_JOBS in make, eight by default) and run
+that many builds and simulations at once. A set's simulations start as soon as
+its build is done, and the sets with the largest tables go first because
+their initialisation sweeps take longest. Every simulation has a work folder
+and a coverage file of its own. The unit runner prints each build and test log
+whole when it ends, and both tables keep the order of the plan.
 
 The latest runs gave these results.
 
@@ -966,41 +973,59 @@ test that left no result count as failed. Unit tests are listed as
 and then runs lint, elab, test, coverage, the formal pieces and mutants in turn.
 Its output ends with one closing line that sums all of them. Lint and elab
 count as one check each, and each formal piece (one proof task or one
-Verilator run of a harness) counts as one, with two pieces running at a time.
-A target that prints no count, or exits non-zero without a counted failure,
-adds one failure, and so do a failed install and a missing tool. The script
-exits non-zero when anything failed. Logs of each target are kept in
-build/ci.
+Verilator run of a harness) counts as one, with FORMAL_JOBS (four) pieces
+running at a time. A target that prints no count, or exits non-zero without a
+counted failure, adds one failure, and so do a failed install and a missing
+tool. The script exits non-zero when anything failed. Logs of each target are
+kept in build/ci.
 
-CI aims at half an hour and must stay under an hour. We ran .ci/run on a clean
-clone with an empty HOME, on an 8-core machine that was also running a
-detailed route and another build. It took 33 minutes and ended with 184
-passed, 0 failed.
+CI aims at half an hour and must stay under an hour. We ran .ci/run twice on
+a clone with no build outputs and an empty HOME, on an 8-core machine shared
+with layout runs and other builds. The first run used the earlier scripts,
+which ran one simulation at a time, two formal pieces and four mutants, and
+took 33 minutes. Its load was not recorded. The second run used the parallel
+runners with four formal pieces and eight mutants. It took 35 minutes while
+the load average stayed between 12 and 20 (about 3.2 cores of the machine on
+average went to the run). Both ended with 184 passed, 0 failed. CI has not yet
+been timed on an idle machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Checks
-     - Time
+     - First run
+     - Second run
    * - lint
      - 1
      - 27 s
+     - 16 s
    * - elab
      - 1
      - 4 s
+     - 2 s
    * - test
      - 91 (14 unit, 77 top level)
      - 948 s
+     - 616 s
    * - coverage
      - 10 (6 line and branch checks, 4 interaction groups)
      - 1 s
+     - 2 s
    * - formal
      - 21 (15 proof tasks, 6 Verilator runs)
      - 228 s
+     - 429 s
    * - mutants
      - 60
      - 757 s
+     - 1033 s
+
+A fairer comparison is ``make test`` alone, run one version after the other
+on the same machine. One simulation at a time it took 18 minutes (with
+``make coverage``, load average 12 to 17), and with eight jobs 7 minutes (load
+average 18 to 23). Both left the same merged coverage data, point for point,
+and the same measured targets.
 
 An earlier run under heavier load reached the 300 s time-out of one ingress
 proof, which counted as failed. The time-outs were raised for that reason.
