@@ -791,7 +791,7 @@ three advances before an event can reach stage 7. eqy was not tried on it,
 because the difference is masked by the empty event pipeline in prg_ingress and
 not inside prg_oot.
 
-The last run of all 60 rows, three at a time on a shared machine, took 1234 s.
+The last run of all 60 rows, eight at a time on a shared machine, took 1033 s.
 
 Formal proofs
 -------------
@@ -930,7 +930,7 @@ The latest runs gave these results.
    * - ``make test-macros``
      - 2 of 2 pass
    * - ``make mutants``
-     - 59 of 60 killed and one waived, in 1234 s three at a time
+     - 59 of 60 killed and one waived, in 1033 s eight at a time
 
 dv/run.py measured these targets in the same ``make test`` run.
 
