@@ -17,6 +17,7 @@ from run import DEFAULT_SETS, PLAN  # noqa: E402
 from tb.interactions import RESULTS_FILE, TABLE_GROUPS, bins  # noqa: E402
 
 MODULES = ("test_random", "test_stateful", "test_review")
+RAREST = 10
 
 
 def expected_runs(sets):
@@ -88,6 +89,11 @@ def main():
         if empty[group]:
             print(f"\nempty {group}:\n  " + "\n  ".join(empty[group]))
             errors.append(f"{len(empty[group])} reachable {group} bins are empty")
+    counted = [name for name, (_, why) in table.items() if why is None]
+    rarest = sorted(counted, key=lambda name: (hits[name], name))[:RAREST]
+    print(f"\n{RAREST} rarest reachable bins:")
+    for name in rarest:
+        print(f"  {hits[name]:6}  {name}")
     reasons = Counter(why for _, why in table.values() if why is not None)
     print("\nunreachable bins, not counted:")
     for why, count in reasons.items():

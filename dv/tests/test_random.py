@@ -1,6 +1,7 @@
 """Random mixed traffic: valid and malformed orders, reports, side-port writes, kills, limit commits and register
 accesses, under backpressure on both output streams and on the register responses."""
 
+import itertools
 import os
 import random
 from collections import Counter, deque
@@ -8,8 +9,10 @@ from collections import Counter, deque
 import cocotb
 from cocotb.triggers import ClockCycles, Lock
 
+from model.gate import Order, refill_level
 from model.records import (
     ACCT_DATA_WORDS,
+    BEAT_BYTES,
     INST_DATA_WORDS,
     LEDGER_DATA_WORDS,
     MASK16,
@@ -17,15 +20,18 @@ from model.records import (
     MASK48,
     OOT_WAYS,
     OOT_WORDS_PER_WAY,
+    ORDER_BEATS,
     SIDE_BUY,
     SIDE_SELL,
+    STATUS_COMMIT_BUSY,
     Reason,
     Reg,
     ReportType,
     Resp,
 )
 from tb.env import AcctLimits, Env, InstLimits, budget_ns, phased_pauses, random_pauses
-from tb.stimulus import Session, Tokens, order_bytes, report_bytes
+from tb.interactions import pair_bin, reason_bin
+from tb.stimulus import QUEUED_REPORTS, REPORT_NAMES, PairPlan, Session, Tokens, order_bytes, report_bytes
 
 ORDERS = int(os.environ.get("PRG_RANDOM_ORDERS", 3000))
 FULL_RUN = 3000
@@ -38,6 +44,18 @@ HOT_GLOBAL_RATE = (64, 64)
 HOT_PAUSES = (0.6, 0.1)  # output pause probability in the two halves of the hot phase
 HOT_GAPS = 0.45  # share of hot orders followed by a gap
 SATURATED_ORDERS = 24
+PAIR_SHARE = 0.1  # cycles of the pair phase, as a share of those the test has run before it
+PAIR_QUOTA = 6  # hits per pair bin in this run that the pair phase aims at
+SINGLE_QUOTA = 3  # the same for the corner-case and reject bins it forms on purpose
+PAIR_IDLE_ROUNDS = 8  # bursts in a row that aim at nothing end the phase
+PAIR_SETS = 2  # open-order sets of the pair key
+CLOSING_TYPES = (ReportType.FILL, ReportType.CANCEL, ReportType.REJECT)
+COMMIT_LEAD = 8  # cycles from queueing a train that carries a COMMIT to its first beat
+COMMIT_STAGE = 7  # ready cycles from an order's first beat to its commit
+STALL_WAIT = 64  # cycles to wait for a stall or for queued reports before going on without
+RATE_LEAD = 16  # fewest cycles from planning timed rate orders to the window rollover they aim at
+TRAIN_BEATS = 12  # order beats ahead of a burst, so the first output beat stalls the gate behind the last
+PAIR_QUANTITY = (8, 30)  # small enough that the key stays clear of its exposure limits
 
 OUTPUT_PHASES = [
     ((100, 400), 0.0),
@@ -102,6 +120,11 @@ class Traffic:
         self.hot_codes = Counter()
         self.saturated_codes = Counter()
         self.saturating = False
+        self.pair_rng = random.Random(0x9A1E)
+        self.pair_tokens = set()
+        self.pair_orders = {}  # beat 0 of each order of the pair phase -> the kind it is expected to commit as
+        self.pair_rounds = Counter()
+        self.commit_latency = 3  # cycles from starting a COMMIT write to its BVALID, corrected after each one
 
         self.epoch = 0
         self.epochs = {}
@@ -568,6 +591,300 @@ class Traffic:
             words += [Reg.OOT_DATA + 4 * (OOT_WORDS_PER_WAY * way + i) for i in range(OOT_WORDS_PER_WAY)]
             await env.read_burst(words)
 
+    # REPORT PAIRS
+
+    async def report_pairs(self, quota):
+        """Bursts of reports that wait through a stall and then take consecutive slots, all on one ledger key,
+        with their types chosen so that the pairs this run has formed least come next."""
+        env = self.env
+        rng = self.pair_rng
+        model = env.model
+        self.pair_account = rng.choice([a for a in self.accounts if a not in (0, self.hot_account)]
+                                       or [a for a in self.accounts if a != 0] or self.accounts)
+        usable = [i for i in self.instruments if self.refs[i][1] and not self.refs[i][2] and i != self.hot_instrument]
+        self.pair_instrument = rng.choice(usable)
+        empty = [index for index in range(env.sets) if index != self.hot_set and free_ways(model, index) == OOT_WAYS]
+        self.pair_sets = rng.sample(empty[:64], PAIR_SETS)
+        self.quota = quota
+        self.planner = PairPlan(rng, env.interactions.hits, quota, env.sets)
+        env.order_src.clear_pause_generator()
+        env.order_src.pause = False
+        env.report_src.clear_pause_generator()
+        env.report_src.pause = False
+        env.csr_backpressure(b=itertools.repeat(False), r=itertools.repeat(False))
+        # The phase gets a share of the cycles the test has run since initialisation, so it costs each
+        # parameter set about the same share of its run time.
+        start = model.cycle
+        end = start + int(PAIR_SHARE * model.stats.cycles_after_init)
+        idle = 0
+        while model.cycle < end and idle < PAIR_IDLE_ROUNDS:
+            if env.interactions.hits["rate_rollover account_at_commit"] < SINGLE_QUOTA:
+                await self.emptied_at_rollover()
+            idle = 0 if await self.pair_round() else idle + 1
+
+        # Close the key's orders, so the checks that follow see the sets as the main phases left them.
+        env.outputs_ready()
+        for token in sorted(self.pair_live()):
+            await env.send_report(self.session.report_for(token, rng.choice(CLOSING_TYPES)))
+        await env.quiesce()
+        self.pair_rounds["cycles"] = model.cycle - start
+
+    async def pair_round(self):
+        env = self.env
+        rng = self.pair_rng
+        model = env.model
+        hits = env.interactions.hits
+        needs = [self.planner.need(stalled) for stalled in (False, True)]
+        stalled = rng.random() * sum(needs) < needs[1] if sum(needs) else rng.random() < 0.5
+        meet = hits["fill_meets_order fill d1"] < SINGLE_QUOTA and len(self.pair_live()) > 1
+        commit = not meet and hits["commit_mid_burst edge"] < SINGLE_QUOTA and await self.commit_allowed()
+        # The outputs of a stalled burst pause until all its events have committed.
+        await env.wait_for(lambda: env.sources_idle() and not model.waiting and not model.inflight)
+        env.outputs_ready()
+        ahead = model.order_seq
+
+        # order train
+        # The stall holds the first output beat of the train, so the train's other beats keep the outputs busy
+        # after the release and a stalled burst does stall. One-beat orders come first, then orders that open
+        # tokens for later bursts. The first beat is a stalled reject when that bin needs hits.
+        free = {index: free_ways(model, index) for index in self.pair_sets}
+        carriers = max(1, min(TRAIN_BEATS // ORDER_BEATS, sum(free.values())))
+        front = None
+        if stalled and not meet and not commit:
+            if self.pair_live() and hits[reason_bin(Reason.DUPLICATE_TOKEN, True)] < SINGLE_QUOTA:
+                front = "duplicate"
+            elif hits[reason_bin(Reason.ACCOUNT_KILL, True)] < SINGLE_QUOTA:
+                front = "killed"
+                await env.write_ok(*self.kill_bit(1))
+        if meet or front is not None:
+            carriers = min(carriers, 2)
+        if commit:
+            carriers = max(carriers, 2)
+        train = [self.pair_order("one_beat") for _ in range(TRAIN_BEATS - ORDER_BEATS * carriers)]
+        if front is not None:
+            train[:ORDER_BEATS] = [self.pair_order(front, self.pair_sets[0])]
+
+        # The tokens are kept together in as few sets as possible, so bursts also form pairs in the set group.
+        for number in range(carriers):
+            index = min(self.pair_sets, key=lambda index: (free[index] == 0, free[index]))
+            if number == carriers - 1 and self.order_need("order_reject") > self.order_need("order_pass"):
+                train.append(self.pair_order("order_reject", index))
+            else:
+                train.append(self.pair_order("order_pass" if free[index] > 0 else "full", index))
+                free[index] -= 1
+        if commit:
+            await self.send_train_with_commit(train)
+        else:
+            for data in train:
+                await env.send_order(data)
+
+        # stall
+        # The outputs pause once the beats of the orders ahead of the train have left.
+        await env.wait_for(lambda: all(order.seq >= ahead for order, _ in model.plan.values()))
+        env.backpressure(fwd=itertools.repeat(True), rej=itertools.repeat(True))
+        await env.wait_for(env.order_src.idle)
+        deadline = model.cycle + STALL_WAIT
+        await env.wait_for(lambda: not int(env.dut.o_order_tready.value) or model.cycle > deadline)
+        if front == "killed":
+            await env.write_ok(*self.kill_bit(0))
+        if int(env.dut.o_order_tready.value):
+            self.pair_rounds["no stall"] += 1
+            env.outputs_ready()
+            return True
+
+        # burst laid out from the events in flight
+        start = model.ready_index
+        earlier = []
+        for event in model.inflight.values():
+            index = event.fields.token % env.sets
+            if event.slot is None or event.slot < start - 4 or index not in self.pair_sets:
+                continue
+            if isinstance(event, Order):
+                kind = self.pair_orders.get(event.beat0, "order_reject")
+            else:
+                kind = REPORT_NAMES.get(event.fields.kind, "unknown")
+            earlier.append((event.slot - start, (kind, index)))
+        live = self.pair_live()
+        free = {index: free_ways(model, index) - sum(event == ("order_pass", index) for _, event in earlier)
+                for index in self.pair_sets}
+        meet = meet and len(live) > 1
+        if meet:
+            # One paused cycle after the release lets the fill's last beat meet the order's first beat, while the
+            # three queued reports keep the fill one slot ahead of the order.
+            token = min(live, key=lambda token: live[token])
+            del live[token]
+            score, layout, delay = self.planner.plan(earlier, live, free, stalled, sizes=(4,), delays=(1,),
+                                                     last=("fill", token, token % env.sets))
+        else:
+            score, layout, delay = self.planner.plan(earlier, live, free, stalled)
+        for _, item, kind, token, index in layout:
+            if item == "order":
+                for _ in range(delay):
+                    await env.send_order(self.pair_order("one_beat"))
+                await env.send_order(self.pair_order(kind, index))
+            elif kind == "unknown":
+                await env.send_report(report_bytes(rng, rng.choice(list(ReportType)), self.pair_token(index),
+                                                   rng.randint(1, 20)))
+            else:
+                report_type = next(t for t, name in REPORT_NAMES.items() if name == kind)
+                await env.send_report(self.session.report_for(token, report_type))
+        deadline = model.cycle + STALL_WAIT
+        await env.wait_for(lambda: len(model.waiting) >= QUEUED_REPORTS or model.cycle > deadline)
+
+        # release
+        if meet:
+            env.backpressure(fwd=one_pause(), rej=one_pause())
+        elif stalled:
+            env.backpressure(fwd=every_other_pause(), rej=every_other_pause())
+        else:
+            env.outputs_ready()
+        self.pair_rounds["meet" if meet else "stalled" if stalled else "flowing"] += 1
+        self.pair_rounds["score"] += score
+        return bool(score or meet or commit or len(live) < 2)
+
+    def kill_bit(self, value):
+        """ACCOUNT_KILL register and value that set or clear the pair account's bit."""
+        account = self.pair_account
+        register = Reg.ACCOUNT_KILL_LO if account < 32 else Reg.ACCOUNT_KILL_HI
+        return register, value << (account % 32)
+
+    async def emptied_at_rollover(self):
+        """Orders of account 0, whose bucket refills by one a window, timed so that one of them takes the last
+        token and commits in the first cycle of a window, and another follows it four slots later."""
+        env = self.env
+        model = env.model
+        account = 0
+        env.outputs_ready()
+        await env.wait_for(env.sources_idle)
+        entries = {i: model.ledger_entry(account, i) for i in self.instruments
+                   if self.refs[i][1] and not self.refs[i][2] and i != self.pair_instrument}
+        instrument = min(entries, key=lambda i: max(entries[i].position + entries[i].open_buy,
+                                                     entries[i].open_sell - entries[i].position))
+        if entries[instrument].saturated:
+            return
+
+        # The window counter the model holds is that of the next cycle.
+        length = model.regs[Reg.WINDOW_LENGTH] or 1
+        now = model.cycle + 1
+        rollover = next(cycle for cycle in range(now + RATE_LEAD, now + RATE_LEAD + length)
+                        if (model.win_c + cycle - now) % length == 0)
+        window = model.win_w + (model.win_c + rollover - 1 - now) // length
+        level, last = model.buckets.get(account, (0, 0))
+        limits = model.acct_banks[model.active_bank][account]
+        level = refill_level(level, last, limits.depth, limits.refill, window)
+        if level not in (1, 2):
+            return
+        orders = [self.account_order(account, instrument) for _ in range(level + 1)]
+        first = rollover - COMMIT_STAGE - ORDER_BEATS * (level - 1)
+
+        source = env.order_src
+        source.pause = True
+        for data in orders:
+            await env.send_order(data)
+        await env.wait_for(lambda: model.cycle >= first - 1)
+        source.pause = False
+        self.pair_rounds["rollover"] += 1
+
+    def account_order(self, account, instrument):
+        """A one-lot order that passes on a key of its own, with a token outside the pair sets."""
+        env = self.env
+        rng = self.pair_rng
+        entry = env.model.ledger_entry(account, instrument)
+        side = SIDE_SELL if entry.position + entry.open_buy > entry.open_sell - entry.position else SIDE_BUY
+        while True:
+            token = rng.randrange(self.tokens.space)
+            index = token % env.sets
+            if index not in self.pair_sets and index != self.hot_set and free_ways(env.model, index) and \
+                    token not in self.session.live and env.model.live_entry(token) is None:
+                break
+        return order_bytes(rng, account, instrument, side, token, 1, self.refs[instrument][0])
+
+    async def commit_allowed(self):
+        """COMMIT_BUSY is clear, asking STATUS when the model cannot tell."""
+        busy = self.env.model.busy(self.env.model.cycle + 1)
+        if busy is None:
+            status, _ = await self.env.read(Reg.STATUS)
+            busy = bool(status & STATUS_COMMIT_BUSY)
+        return not busy
+
+    async def send_train_with_commit(self, train):
+        """Send the train from a known cycle and time a COMMIT so that its BVALID falls in the cycle before the
+        last four-beat order's first beat."""
+        env = self.env
+        model = env.model
+        source = env.order_src
+        source.pause = True
+        for data in train:
+            await env.send_order(data)
+        first = model.cycle + COMMIT_LEAD
+        orders = sum(len(data) > BEAT_BYTES for data in train)
+        boundary = first + sum(len(data) == BEAT_BYTES for data in train) + ORDER_BEATS * (orders - 1)
+        write = boundary - 1 - self.commit_latency
+        await env.wait_for(lambda: model.cycle >= first - 1)
+        source.pause = False
+        await env.drive_at(write)
+        resp = await env.write(Reg.COMMIT, 0)
+        if resp == Resp.OKAY:
+            self.commit_latency = env.interactions.commits[-1] - write
+        self.pair_rounds["commit"] += 1
+
+    def order_need(self, kind):
+        """Hits missing from the stalled pairs that begin with an order of the given kind."""
+        hits = self.env.interactions.hits
+        return sum(max(0, self.quota - hits[pair_bin(group, kind, later, distance, True)])
+                   for group in ("ledger", "set") for later in REPORT_NAMES.values() for distance in (1, 2, 3, 4))
+
+    def pair_live(self):
+        """Open orders of the pair key that reports can name, with their leaves."""
+        model = self.env.model
+        return {token: leaves for token, (leaves, _) in self.session.live.items()
+                if token in self.pair_tokens and model.live_entry(token) is not None}
+
+    def pair_token(self, index):
+        """A token of the given set that neither the model nor the session holds."""
+        env = self.env
+        while True:
+            token = index + self.pair_rng.randrange(self.tokens.space // env.sets) * env.sets
+            if token not in self.session.live and env.model.live_entry(token) is None:
+                return token
+
+    def pair_order(self, kind, index=None):
+        """An order on the pair key: one_beat, duplicate, order_reject (outside the collar), or one that passes
+        unless its set is full or its account killed (order_pass, full, killed)."""
+        rng = self.pair_rng
+        account, instrument = self.pair_account, self.pair_instrument
+        entry = self.env.model.ledger_entry(account, instrument)
+        side = SIDE_SELL if entry.position + entry.open_buy > entry.open_sell - entry.position else SIDE_BUY
+        price = self.refs[instrument][0]
+        if kind == "order_reject":
+            price += rng.choice([-1, 1]) * (self.instruments[instrument].collar + rng.randint(1, 20))
+        if kind == "duplicate":
+            token = rng.choice(sorted(self.pair_live()))
+        else:
+            token = self.pair_token(self.pair_sets[0] if index is None else index)
+            if kind != "one_beat":
+                self.pair_tokens.add(token)
+        data = order_bytes(rng, account, instrument, side, token, rng.randint(*PAIR_QUANTITY), price,
+                           beats=1 if kind == "one_beat" else ORDER_BEATS)
+        self.pair_orders[int.from_bytes(data[:BEAT_BYTES], "little")] = \
+            "order_pass" if kind == "order_pass" else "order_reject"
+        return data
+
+
+def free_ways(model, index):
+    return sum(way is None for way in model.oot_ways(index))
+
+
+def one_pause():
+    """Ready, then paused for one cycle, then ready."""
+    return itertools.chain([False, True], itertools.repeat(False))
+
+
+def every_other_pause():
+    """Paused in every other cycle, so every burst event that meets an output beat between its table read and
+    its commit is stalled."""
+    return itertools.cycle([False, True])
+
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def random_mixed_traffic(dut):
@@ -596,6 +913,7 @@ async def random_mixed_traffic(dut):
     for task in tasks:
         await task
     await traffic.saturated_key(SATURATED_ORDERS)
+    await traffic.report_pairs(PAIR_QUOTA)
     env.order_src.clear_pause_generator()
     env.order_src.pause = False
     env.outputs_ready()
@@ -619,6 +937,8 @@ async def random_mixed_traffic(dut):
     env.log.info("orders to unloaded accounts or instruments by code: %s", dict(traffic.idle_verdicts))
     env.log.info("hot key (%d, %d) and set %d by code: %s; after saturation: %s", traffic.hot_account,
                  traffic.hot_instrument, traffic.hot_set, dict(traffic.hot_codes), dict(traffic.saturated_codes))
+    env.log.info("pair phase on key (%d, %d) and sets %s: %s", traffic.pair_account, traffic.pair_instrument,
+                 traffic.pair_sets, dict(traffic.pair_rounds))
     env.log.info("register rounds %s, CSR reads checked %d, BREADY low %d cycles, RREADY low %d cycles",
                  dict(traffic.register_rounds), stats.reads_checked, env.monitor.b_stalls, env.monitor.r_stalls)
     missing = set(range(Reason.FRAMING, Reason.GLOBAL_RATE + 1)) - set(codes)
