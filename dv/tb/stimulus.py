@@ -15,7 +15,7 @@ from model.records import (
     order_beat0,
     report_beat0,
 )
-from tb.interactions import pair_bin
+from tb.interactions import DISTANCES, KINDS, ORDER_KINDS, pair_bin
 
 
 def order_bytes(
@@ -140,9 +140,6 @@ REPORT_NAMES = {
     ReportType.CANCEL: "cancel",
     ReportType.REJECT: "reject",
 }
-KINDS = ("order_pass", "order_reject", *REPORT_NAMES.values(), "unknown")
-ORDER_KINDS = ("order_pass", "order_reject")
-PAIR_DISTANCES = (1, 2, 3, 4)
 BURST_SIZES = (3, 4, 5, 6)
 ORDER_DELAYS = (None, 0, 1, 2)
 PLAN_TRIES = 4  # layouts filled in for each burst
@@ -179,7 +176,7 @@ class PairPlan:
         self.pairs = {False: [], True: []}  # stalled -> (bin name, earlier kind, later kind, distance)
         for earlier in KINDS:
             for later in KINDS:
-                for distance in PAIR_DISTANCES:
+                for distance in DISTANCES:
                     for stalled in (False, True):
                         ledger = pair_bin("ledger", earlier, later, distance, stalled)
                         same = pair_bin("set", earlier, later, distance, stalled)
@@ -196,7 +193,7 @@ class PairPlan:
         names = ()
         for earlier_slot, (earlier_kind, earlier_set) in timeline:
             distance = slot - earlier_slot
-            if distance in PAIR_DISTANCES:
+            if distance in DISTANCES:
                 names += self.names[(earlier_set == index, earlier_kind, kind, distance, stalled)]
         return names
 

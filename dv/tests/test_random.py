@@ -30,7 +30,7 @@ from model.records import (
     Resp,
 )
 from tb.env import AcctLimits, Env, InstLimits, budget_ns, phased_pauses, random_pauses
-from tb.interactions import pair_bin, reason_bin
+from tb.interactions import DISTANCES, GROUPS, pair_bin, reason_bin
 from tb.stimulus import QUEUED_REPORTS, REPORT_NAMES, PairPlan, Session, Tokens, order_bytes, report_bytes
 
 ORDERS = int(os.environ.get("PRG_RANDOM_ORDERS", 3000))
@@ -832,7 +832,7 @@ class Traffic:
         """Hits missing from the stalled pairs that begin with an order of the given kind."""
         hits = self.env.interactions.hits
         return sum(max(0, self.quota - hits[pair_bin(group, kind, later, distance, True)])
-                   for group in ("ledger", "set") for later in REPORT_NAMES.values() for distance in (1, 2, 3, 4))
+                   for group in GROUPS for later in REPORT_NAMES.values() for distance in DISTANCES)
 
     def pair_live(self):
         """Open orders of the pair key that reports can name, with their leaves."""
