@@ -235,9 +235,16 @@ asserts on top of that, and the parameter sets it runs on.
        open-order set and the reference held valid, with dense reports of even
        type shares on that set (some for the newest order's own token), real
        gaps between orders, and frequent short stalls in its first half and
-       rare ones in its second. Last, the hot entry is restored as saturated
+       rare ones in its second. Then the hot entry is restored as saturated
        under kill and 24 orders are sent to it with the reject stream
-       stalling.
+       stalling. Last, a pair phase of at most a tenth as many cycles as the
+       test has run since initialisation sends bursts of reports on another
+       ledger key. Each burst waits through an output stall and is released
+       with or without output pauses, and its report types and one optional
+       order are laid out so that the event pairs this run has hit least come
+       next. The phase also times a COMMIT against an order boundary, a fill
+       against an order's first beat and an account 0 order against a window
+       rollover, and makes stalled DUPLICATE_TOKEN and ACCOUNT_KILL rejects.
      - more than a tenth of the orders pass, no order to an unloaded account or
        instrument passes and more than 1% go there, the first commit loads the
        top table entries, each bank epoch of 40 or more orders has a pass, all
@@ -1111,6 +1118,11 @@ bins of each group with the empty ones by name, and fails when:
 check, and fails if either fails. After a plain run of dv/run.py it can be run
 alone, with ``--sets`` naming the sets that ran.
 
+The check fails only on an empty bin, but we keep at least 10 hits on every
+reachable bin in the CI run, so that a harmless change to the random stimulus
+cannot empty one. The report lists the ten rarest reachable bins with their
+counts to show the margin.
+
 Event pairs
 ~~~~~~~~~~~
 
@@ -1244,11 +1256,11 @@ test_review on small and default) and found every reachable bin hit.
      - 21
      - 21
 
-Note that the margin is thin. The fewest hits of a bin were 3, for
-commit_mid_burst edge and for a reject report followed by another reject report
-one slot later with a stall, in both groups. A change to the random stimulus
-can therefore empty a bin, and the target then fails until the stimulus is
-steered again.
+With the pair phase of test_random, a run of the three modules on the five
+sets gave every reachable bin at least 12 hits. The fewest were for
+commit_mid_burst edge, reject LONG_LIMIT stalled and set order_reject>fill d4
+stall. The same run without the pair phase left 112 reachable bins below 10
+hits, and the fewest (ledger and set reject>fill d1 flow) had 1.
 
 What is not checked
 -------------------

@@ -154,8 +154,6 @@ the layout settings and the figures in full.
   shows only through a later verdict.
 - A LEDGER_DATA write that meets the load of a ledger debug read is not checked
   byte by byte by the model.
-- The rarest interaction bins are hit only three times, so a change to the
-  random stimulus can empty one and fail `make coverage`.
 - Each mutant runs against one test on the small set only. M41 (the reset
   value of a forwarding match register, not observable at the ports) is
   waived, not proved equivalent.
