@@ -155,8 +155,6 @@ the layout settings and the figures in full.
 - The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
   write across it, so a load that wrongly kept the loaded value in the written
   bytes would pass as a correct load one cycle later.
-- The rarest interaction bins are hit only three times, so a change to the
-  random stimulus can empty one and fail `make coverage`.
 - Each mutant runs against one test on the small set only. M41 (the reset
   value of a forwarding match register, not observable at the ports) is
   waived, not proved equivalent.
