@@ -2,11 +2,13 @@
 """Run the smoke test and the reset check in Icarus on gate-level netlists of the small build.
 
 Usage: python3 dv/gls.py NETLIST [--build DIR] [--only NAME,...]
-       python3 dv/gls.py --units DIR [--stage final|synth|mixed] [--build DIR] [--only NAME,...]
+       python3 dv/gls.py --units DIR [--stage final|synth|mixed] [--unit UNIT=FILE ...]
+                         [--build DIR] [--only NAME,...]
 
 NETLIST is a whole prg_top. With --units, prg_top is built from its RTL and every unit it
 instantiates from DIR/<unit>/flow/results/asap7/<unit>/base: the routed netlist (final), the
 synthesized one (synth) or the routed one where it exists and the synthesized one otherwise (mixed).
+--unit names the file for one unit instead.
 """
 
 import argparse
@@ -113,7 +115,7 @@ def prepare_unit(unit, path, parameters, connected, out_dir):
     return copy
 
 
-def unit_sources(directory, stage, out_dir):
+def unit_sources(directory, stage, chosen, out_dir):
     """Sources of prg_top from RTL with its units as netlists, and the netlist each unit came from."""
     modules = rtl_modules()
     top = modules.pop("prg_top")
@@ -126,6 +128,9 @@ def unit_sources(directory, stage, out_dir):
 
     out_dir.mkdir(parents=True, exist_ok=True)
     used = {}
+    unknown = sorted(set(chosen) - set(UNITS))
+    if unknown:
+        raise GlsError(f"--unit names {', '.join(unknown)}, which is not a unit")
     sources = [package]
     for name, (module, parameters, connected) in sorted(found.items()):
         if module not in UNITS:
@@ -133,7 +138,9 @@ def unit_sources(directory, stage, out_dir):
             continue
         if module in used:
             raise GlsError(f"prg_top instantiates {module} more than once")
-        used[module] = find_netlist(directory, module, stage)
+        used[module] = chosen.get(module) or find_netlist(directory, module, stage)
+        if not used[module].exists():
+            raise GlsError(f"{module}: no netlist at {used[module]}")
         sources.append(prepare_unit(module, used[module], parameters, connected, out_dir))
     return sources + [top], used
 
@@ -149,11 +156,18 @@ def main():
     parser.add_argument("netlist", nargs="?", help="netlist of the whole prg_top at the small size")
     parser.add_argument("--units", help="folder with one layout folder per unit")
     parser.add_argument("--stage", choices=sorted(STAGES), default="final", help="unit netlists to use")
+    parser.add_argument("--unit", action="append", default=[], metavar="UNIT=FILE",
+                        help="netlist of one unit, instead of the one --stage picks")
     parser.add_argument("--build", default=str(ROOT / "build" / "gls"), help="build folder")
     parser.add_argument("--only", default="", help="comma-separated test modules")
     args = parser.parse_args()
     if bool(args.netlist) == bool(args.units):
         parser.error("give either a whole netlist or --units")
+    if any("=" not in item for item in args.unit):
+        parser.error("--unit takes UNIT=FILE")
+    if args.unit and not args.units:
+        parser.error("--unit needs --units")
+    chosen = {unit: Path(path).resolve() for unit, path in (item.split("=", 1) for item in args.unit)}
 
     modules = [m for m in args.only.split(",") if m] or list(MODULES)
     build_dir = Path(args.build).resolve()
@@ -161,7 +175,7 @@ def main():
     log_file = build_dir / "build.log"
     try:
         if args.units:
-            design, used = unit_sources(Path(args.units).resolve(), args.stage, build_dir / "netlists")
+            design, used = unit_sources(Path(args.units).resolve(), args.stage, chosen, build_dir / "netlists")
             parameters = dict(SIZES)
             defines = {"SYNTHESIS": 1}  # Icarus cannot parse the concurrent assertions of prg_top
         else:
