@@ -177,13 +177,14 @@ def main():
         if args.units:
             design, used = unit_sources(Path(args.units).resolve(), args.stage, chosen, build_dir / "netlists")
             parameters = dict(SIZES)
+            unit_env = {"PRG_GATE_UNITS": "1"}
             defines = {"SYNTHESIS": 1}  # Icarus cannot parse the concurrent assertions of prg_top
         else:
             netlist = Path(args.netlist).resolve()
             if not netlist.exists():
                 raise GlsError(f"no netlist at {netlist}")
             design, used = [netlist], {"prg_top": netlist}
-            parameters, defines = {}, {}
+            parameters, defines, unit_env = {}, {}, {}
         sources = design + cell_models()
     except (GlsError, OSError) as exc:
         print(f"gls: {exc}")
@@ -228,7 +229,7 @@ def main():
         results = work / "results.xml"
         if results.exists():
             results.unlink()
-        env = dict(SMALL, PRG_GATE_LEVEL="1", PRG_MODULE=module)
+        env = dict(SMALL, **unit_env, PRG_GATE_LEVEL="1", PRG_MODULE=module)
         try:
             runner.test(
                 test_module=module,

@@ -1,4 +1,6 @@
-"""Gate-level check that every control output is known once reset has been applied from X."""
+"""Gate-level check that the control outputs and the control nets between unit netlists are known after reset from X."""
+
+import os
 
 import cocotb
 from cocotb.clock import Clock
@@ -43,9 +45,37 @@ IDLE_INPUTS = (
     "i_csr_araddr",
 )
 
+# Control nets between the units, by the unit that drives them, with the number of bits taken from the top
+# of a record (the valid and framing bits of a beat, the kind of an event) or None for the whole net.
+UNIT_CONTROLS = {
+    "prg_ingress": (("s0_beat", 3), ("s1_lookup", None), ("s4_first", None), ("event_s4", 2), ("event_s5", 2),
+                    ("event_s6", 2), ("event_s7", 2), ("report_malformed", None)),
+    "prg_ref": (("ref_init_done", None), ("commit_busy", None), ("active_bank", None)),
+    "prg_check": (("s7_pass", None),),
+    "prg_oot": (("oot_init_done", None), ("report_committed", None), ("report_unknown", None),
+                ("report_overfill", None), ("report_mismatch", None), ("oot_debug_done", None)),
+    "prg_ledger": (("ledger_init_done", None), ("saturation_event", None), ("ledger_debug_done", None),
+                   ("ledger_restore_ready", None)),
+    "prg_rate": (("s7_account_empty", None), ("s7_global_empty", None), ("time_count", None)),
+    "prg_egress": (("advance", None), ("out_valid", None)),
+    "prg_csr": (("kill_bit", None), ("inst_write", None), ("acct_write", None), ("ref_write", None),
+                ("commit", None), ("ledger_debug_read", None), ("ledger_restore", None), ("oot_debug_read", None)),
+}
 
-def unknown_outputs(dut):
-    return [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+
+def unit_nets_visible():
+    """prg_top is RTL around one netlist per unit, so the nets between the units exist."""
+    return os.environ.get("PRG_GATE_UNITS", "") not in ("", "0")
+
+
+def unknown_controls(dut):
+    unknown = [name for name in CONTROL_OUTPUTS if not getattr(dut, name).value.is_resolvable]
+    if unit_nets_visible():
+        for unit, nets in UNIT_CONTROLS.items():
+            for name, top_bits in nets:
+                if set(str(getattr(dut, name).value)[:top_bits]) - set("01"):
+                    unknown.append(f"{unit}.{name}")
+    return unknown
 
 
 @cocotb.test()
@@ -73,10 +103,10 @@ async def control_outputs_known_after_reset(dut):
     failures = []
     for cycle in range(CYCLES_AFTER_RESET):
         await FallingEdge(dut.i_clk)
-        unknown = unknown_outputs(dut)
+        unknown = unknown_controls(dut)
         if unknown:
             failures.append((cycle, unknown))
         await RisingEdge(dut.i_clk)
     for cycle, unknown in failures[:8]:
         dut._log.error("cycle %d after reset: unknown %s", cycle, ", ".join(unknown))
-    assert not failures, f"control outputs unknown in {len(failures)} of {CYCLES_AFTER_RESET} cycles after reset"
+    assert not failures, f"controls unknown in {len(failures)} of {CYCLES_AFTER_RESET} cycles after reset"
