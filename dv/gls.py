@@ -126,11 +126,12 @@ def unit_sources(directory, stage, chosen, out_dir):
     if absent:
         raise GlsError(f"prg_top does not instantiate {', '.join(absent)}")
 
-    out_dir.mkdir(parents=True, exist_ok=True)
-    used = {}
     unknown = sorted(set(chosen) - set(UNITS))
     if unknown:
         raise GlsError(f"--unit names {', '.join(unknown)}, which is not a unit")
+
+    out_dir.mkdir(parents=True, exist_ok=True)
+    used = {}
     sources = [package]
     for name, (module, parameters, connected) in sorted(found.items()):
         if module not in UNITS:
