@@ -1,6 +1,9 @@
 export PLATFORM = asap7
-export DESIGN_NAME = prg_top
-export DESIGN_NICKNAME = prg_top
+
+# The whole gate unless the caller names one of its units
+PRG_UNIT ?= prg_top
+export DESIGN_NAME = $(PRG_UNIT)
+export DESIGN_NICKNAME = $(PRG_UNIT)
 
 PRG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
@@ -11,7 +14,19 @@ export VERILOG_DEFINES = -D PRG_ASAP7_MACROS
 PRG_ACCOUNTS ?= 16
 PRG_INSTRUMENTS ?= 1024
 PRG_OPEN_ORDERS ?= 4096
-export VERILOG_TOP_PARAMS = ACCOUNTS $(PRG_ACCOUNTS) INSTRUMENTS $(PRG_INSTRUMENTS) OPEN_ORDERS $(PRG_OPEN_ORDERS)
+PRG_SIZES_3 = ACCOUNTS $(PRG_ACCOUNTS) INSTRUMENTS $(PRG_INSTRUMENTS) OPEN_ORDERS $(PRG_OPEN_ORDERS)
+PRG_SIZES_2 = ACCOUNTS $(PRG_ACCOUNTS) INSTRUMENTS $(PRG_INSTRUMENTS)
+PRG_SIZES_1 = ACCOUNTS $(PRG_ACCOUNTS)
+PRG_PARAMS_prg_top = $(PRG_SIZES_3)
+PRG_PARAMS_prg_csr = $(PRG_SIZES_3)
+PRG_PARAMS_prg_oot = $(PRG_SIZES_3)
+PRG_PARAMS_prg_ingress = $(PRG_SIZES_2)
+PRG_PARAMS_prg_ref = $(PRG_SIZES_2)
+PRG_PARAMS_prg_ledger = $(PRG_SIZES_2)
+PRG_PARAMS_prg_check = $(PRG_SIZES_1)
+PRG_PARAMS_prg_rate = $(PRG_SIZES_1)
+PRG_PARAMS_prg_egress =
+export VERILOG_TOP_PARAMS = $(PRG_PARAMS_$(PRG_UNIT))
 export SDC_FILE = $(PRG_ROOT)/syn/constraints.sdc
 
 # SYNTHESIS
@@ -33,7 +48,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 35
+# prg_ref's twelve macros and their halos take 44% of a core sized for 35%, and detailed
+# placement found no site for 26 cells between them, so it gets a larger core.
+PRG_UTILIZATION_prg_ref = 25
+export CORE_UTILIZATION ?= $(or $(PRG_UTILIZATION_$(PRG_UNIT)),35)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.58
@@ -47,3 +65,5 @@ export TNS_END_PERCENT = 100
 # The 10 ps of hold margin covers the change from placement to routing parasitics.
 export SETUP_SLACK_MARGIN = 150
 export HOLD_SLACK_MARGIN = 10
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PRG_ROOT)/syn/cts_repair.tcl

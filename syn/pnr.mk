@@ -1,22 +1,29 @@
-# Place and route of the small build, its gate-level test and placement of the default build
+# Place and route of the small build unit by unit, its gate-level test and placement of the
+# default build
 
 PNR_BUILD = $(BUILD)/pnr
 PNR_DEFAULT_BUILD = $(BUILD)/default
-PNR_RESULTS = flow/results/asap7/prg_top/base
+PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress prg_csr
 
-.PHONY: pnr pnr-report gls pnr-default-place
+.PHONY: pnr pnr-units pnr-report gls pnr-default-place
 
-pnr:
-	syn/pnr.sh $(PNR_BUILD) small finish
-	syn/pnr_report.py $(PNR_BUILD)
+# make -j3 pnr lays out three units at a time, which fits in 23 GB.
+pnr: pnr-units
+	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+pnr-unit-%:
+	NUM_CORES=$${NUM_CORES:-2} syn/pnr.sh $(PNR_BUILD)/$* small finish PRG_UNIT=$*
 
 pnr-report:
-	syn/pnr_report.py $(PNR_BUILD)
+	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
 
 gls:
-	python3 dv/gls.py $(PNR_BUILD)/$(PNR_RESULTS)/6_final.v --build $(BUILD)/gls
+	python3 dv/gls.py --units $(PNR_BUILD) --build $(BUILD)/gls
 
 pnr-default-place:
 	NUM_CORES=2 syn/pnr.sh $(PNR_DEFAULT_BUILD) default place
 	syn/pnr.sh $(PNR_DEFAULT_BUILD) default run RUN_SCRIPT=$(CURDIR)/syn/place_report.tcl \
 	  RUN_LOG_NAME_STEM=prg_place_report
+

@@ -16,13 +16,18 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
 fi
 
 # SIZES
-# The full layout runs at the small size, because the default build is past the cell count
-# that routes here in a working day. The default build is taken through placement only.
+# The layout runs at the small size, one unit at a time (PRG_UNIT among the extra arguments),
+# because even the small build is past the cell count that routes in 23 GB. The default build
+# is taken through placement only.
 case $size in
   small) sizes=(PRG_ACCOUNTS=4 PRG_INSTRUMENTS=256 PRG_OPEN_ORDERS=512) ;;
   default)
+    # The floorplan's timing repair works on wire-load estimates, in which the ledger's
+    # address and strobe nets (384 macros each, not yet buffered) miss by 4.5 ns. It made no
+    # progress in 40 minutes there, so the default build skips it and leaves buffering to
+    # the placement stage.
     sizes=(PRG_ACCOUNTS=16 PRG_INSTRUMENTS=1024 PRG_OPEN_ORDERS=4096
-      MACRO_PLACEMENT_TCL="$root/syn/macro_grid.tcl")
+      MACRO_PLACEMENT_TCL="$root/syn/macro_grid.tcl" REMOVE_ABC_BUFFERS=1)
     ;;
   *)
     echo "unknown size $size, expected small or default"

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Time the routed layout at both corners, summarise it and fail on any sign-off miss.
+"""Time each routed unit at both corners, summarise the layouts and fail on any sign-off miss.
 
-Usage: syn/pnr_report.py BUILD   (the folder given to syn/pnr.sh)
+Usage: syn/pnr_report.py BUILD UNIT...   (each unit's layout is in BUILD/UNIT)
 """
 
 import re
@@ -26,10 +26,10 @@ class ReportError(Exception):
     pass
 
 
-def run_timing(build):
+def run_timing(build, unit):
     """Run OpenROAD on the final database with the extracted parasitics."""
     command = [str(SYN / "pnr.sh"), str(build), "small", "run", f"RUN_SCRIPT={SYN / 'pnr_report.tcl'}",
-               "RUN_LOG_NAME_STEM=prg_pnr_report"]
+               "RUN_LOG_NAME_STEM=prg_pnr_report", f"PRG_UNIT={unit}"]
     done = subprocess.run(command, capture_output=True, text=True)
     if done.returncode != 0:
         print(done.stdout[-3000:])
@@ -90,47 +90,80 @@ def read_resources(logs):
     return seconds, peak_kb
 
 
-def main():
-    if len(sys.argv) != 2:
-        print(__doc__)
-        return 2
-    build = Path(sys.argv[1]).resolve()
-    base = Path("asap7") / "prg_top" / "base"
+def read_unit(build, unit):
+    base = Path("asap7") / unit / "base"
     logs = build / "flow" / "logs" / base
     reports = build / "flow" / "reports" / base
-    try:
-        run_timing(build)
-        values = read_summary(reports / "prg_pnr_summary.txt")
-        drc = read_drc(logs, reports)
-        seconds, peak_kb = read_resources(logs)
-    except ReportError as error:
-        print(f"pnr report: {error}")
-        return 1
+    if not (build / "flow" / "results" / base / "6_final.odb").exists():
+        raise ReportError(f"{unit} has no routed layout in {build}")
+    run_timing(build, unit)
+    values = read_summary(reports / "prg_pnr_summary.txt")
+    values["drc"] = read_drc(logs, reports)
+    values["seconds"], values["peak_kb"] = read_resources(logs)
+    return values
 
-    rows = [("Figure", "WC", "BC")]
-    for check in ("setup", "hold"):
-        rows.append((f"{check} WNS, ps", values[f"{check}_wns_ps WC"], values[f"{check}_wns_ps BC"]))
-        rows.append((f"{check} TNS, ps", values[f"{check}_tns_ps WC"], values[f"{check}_tns_ps BC"]))
-        rows.append((f"{check} failing endpoints", values[f"{check}_failing_endpoints WC"],
-                     values[f"{check}_failing_endpoints BC"]))
-    rows.append(("power, mW", values["power_mw WC"], values["power_mw BC"]))
-    for key in DESIGN:
-        rows.append((key.replace("_", " "), values[key], ""))
-    rows.append(("detailed-route DRC violations", str(drc), ""))
-    rows.append(("flow run time, s", f"{seconds:.0f}", ""))
-    rows.append(("peak memory of a stage, MB", f"{peak_kb / 1024:.0f}", ""))
-    widths = [max(len(row[i]) for row in rows) for i in range(3)]
+
+def table(rows):
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
 
+
+def main():
+    if len(sys.argv) < 3:
+        print(__doc__)
+        return 2
+    build = Path(sys.argv[1]).resolve()
+    units = sys.argv[2:]
+    results = {}
     failures = []
-    for key in TIMING:
-        if "wns" in key and float(values[key]) < 0:
-            failures.append(f"negative slack: {key} {values[key]}")
-    if drc:
-        failures.append(f"{drc} detailed-route DRC violations")
-    if int(values["unrouted_nets"]):
-        failures.append(f"{values['unrouted_nets']} unrouted nets")
+    for unit in units:
+        try:
+            results[unit] = read_unit(build / unit, unit)
+        except ReportError as error:
+            print(f"pnr report: {unit}: {error}")
+            failures.append(f"{unit}: no sign-off figures")
+
+    shown = [unit for unit in units if unit in results]
+    if shown:
+        rows = [["Figure"] + shown]
+        for check in ("setup", "hold"):
+            for corner in CORNERS:
+                rows.append([f"{check} WNS {corner}, ps"] + [results[u][f"{check}_wns_ps {corner}"] for u in shown])
+                rows.append([f"{check} TNS {corner}, ps"] + [results[u][f"{check}_tns_ps {corner}"] for u in shown])
+        for corner in CORNERS:
+            rows.append([f"power {corner}, mW"] + [results[u][f"power_mw {corner}"] for u in shown])
+        for key in DESIGN:
+            rows.append([key.replace("_", " ")] + [results[u][key] for u in shown])
+        rows.append(["detailed-route DRC violations"] + [str(results[u]["drc"]) for u in shown])
+        rows.append(["flow run time, s"] + [f"{results[u]['seconds']:.0f}" for u in shown])
+        rows.append(["peak memory of a stage, MB"] + [f"{results[u]['peak_kb'] / 1024:.0f}" for u in shown])
+        table(rows)
+        print()
+        totals = [("Over all units", "")]
+        for check in ("setup", "hold"):
+            for corner in CORNERS:
+                key = f"{check}_wns_ps {corner}"
+                worst = min(shown, key=lambda u: float(results[u][key]))
+                totals.append((f"worst {check} WNS {corner}, ps", f"{results[worst][key]} ({worst})"))
+        for key in ("standard_cells", "flops", "macros", "core_area_um2", "cell_area_um2", "macro_area_um2"):
+            total = sum(float(results[u][key]) for u in shown)
+            totals.append((f"total {key.replace('_', ' ')}", f"{total:.0f}" if total == int(total) else f"{total:.1f}"))
+        for corner in CORNERS:
+            total = sum(float(results[u][f"power_mw {corner}"]) for u in shown)
+            totals.append((f"total power {corner}, mW", f"{total:.3f}"))
+        totals.append(("total detailed-route DRC violations", str(sum(results[u]["drc"] for u in shown))))
+        table(totals)
+
+    for unit in shown:
+        values = results[unit]
+        for key in TIMING:
+            if "wns" in key and float(values[key]) < 0:
+                failures.append(f"{unit}: negative slack: {key} {values[key]}")
+        if values["drc"]:
+            failures.append(f"{unit}: {values['drc']} detailed-route DRC violations")
+        if int(values["unrouted_nets"]):
+            failures.append(f"{unit}: {values['unrouted_nets']} unrouted nets")
     for failure in failures:
         print(f"FAIL {failure}")
     print("pnr: " + ("FAIL" if failures else "PASS"))
