@@ -1,6 +1,12 @@
 # LOAD
+# PRG_PLACE_STAGE=global times the database that global placement wrote, with the buffering of
+# its last timing-driven pass, when the later placement steps have not run.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_place.odb 3_place.sdc
+if { [info exists ::env(PRG_PLACE_STAGE)] && $::env(PRG_PLACE_STAGE) == "global" } {
+  load_design 3_3_place_gp.odb 2_floorplan.sdc
+} else {
+  load_design 3_place.odb 3_place.sdc
+}
 estimate_parasitics -placement
 
 set out [open $::env(REPORTS_DIR)/prg_place_summary.txt w]

@@ -69,9 +69,14 @@ def read_drc(logs, reports):
 
 
 def read_resources(logs):
-    """Total elapsed time and the largest peak memory over every stage log of the flow."""
+    """Total elapsed time and the largest peak memory over every stage log of the flow.
+
+    A stage that was stopped and run again later leaves a log without an elapsed time. Its time and
+    memory are then unknown, so the totals are marked incomplete instead of failing the sign-off.
+    """
     seconds = 0.0
     peak_kb = 0
+    incomplete = []
     stages = sorted(path for path in logs.glob("[1-6]_*.log") if not path.name.endswith(".tmp.log"))
     for stage in ROUTE_STAGES:
         if not (logs / f"{stage}.log").exists():
@@ -79,7 +84,8 @@ def read_resources(logs):
     for path in stages:
         lines = [line for line in path.read_text().splitlines() if "Elapsed time" in line]
         if not lines:
-            raise ReportError(f"no elapsed time in {path}")
+            incomplete.append(path.name)
+            continue
         for line in lines:
             match = ELAPSED_LINE.search(line)
             if not match:
@@ -87,7 +93,7 @@ def read_resources(logs):
             hours, minutes, secs, memory = match.groups()
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
             peak_kb = max(peak_kb, int(memory))
-    return seconds, peak_kb
+    return seconds, peak_kb, incomplete
 
 
 def read_unit(build, unit):
@@ -99,7 +105,7 @@ def read_unit(build, unit):
     run_timing(build, unit)
     values = read_summary(reports / "prg_pnr_summary.txt")
     values["drc"] = read_drc(logs, reports)
-    values["seconds"], values["peak_kb"] = read_resources(logs)
+    values["seconds"], values["peak_kb"], values["incomplete"] = read_resources(logs)
     return values
 
 
@@ -136,9 +142,14 @@ def main():
         for key in DESIGN:
             rows.append([key.replace("_", " ")] + [results[u][key] for u in shown])
         rows.append(["detailed-route DRC violations"] + [str(results[u]["drc"]) for u in shown])
-        rows.append(["flow run time, s"] + [f"{results[u]['seconds']:.0f}" for u in shown])
+        rows.append(["flow run time, s"] + [f"{results[u]['seconds']:.0f}" + ("+" if results[u]["incomplete"] else "")
+                                            for u in shown])
         rows.append(["peak memory of a stage, MB"] + [f"{results[u]['peak_kb'] / 1024:.0f}" for u in shown])
         table(rows)
+        for unit in shown:
+            if results[unit]["incomplete"]:
+                print(f"{unit}: no elapsed time in {', '.join(results[unit]['incomplete'])}, "
+                      "so its run time and memory leave those stages out (marked +)")
         print()
         totals = [("Over all units", "")]
         for check in ("setup", "hold"):
