@@ -3,18 +3,12 @@ Albany-PTR layout notes
 
 We lay the gate out with the stock OpenROAD flow scripts on ASAP7 at 360 MHz
 (2,777 ps), from one flow configuration (syn/config.mk) and one constraint
-file (syn/constraints.sdc). The constraint file is the same for every run and
-has no timing exceptions.
-
-Sizes
------
-
-The small build (4 accounts, 256 instruments, 512 open orders) already has
-about 77,000 cells after synthesis, so the default build (16, 1,024, 4,096,
-about 140,000 cells and 480 macros) does not route on our machines in a
-working day. The layout that is signed off is the small build. We take the
-default build through placement only, to see its slow-corner setup slack with
-placement parasitics.
+file (syn/constraints.sdc). The small build (4 accounts, 256 instruments, 512
+open orders) has about 74,000 cells after synthesis and about 91,000 after hold
+repair, more than detailed routing can hold in the 23 GB of our machines. The
+sign-off layout is therefore made unit by unit, each unit at the sizes of the
+small build. The default build (16, 1,024, 4,096) is synthesized and timed
+whole, and taken through placement.
 
 .. list-table::
    :header-rows: 1
@@ -24,20 +18,70 @@ placement parasitics.
      - Stages
      - Make target
    * - sign-off layout
-     - 4, 256, 512
-     - synthesis to finish, then timing with the extracted parasitics
+     - the eight units at 4, 256, 512
+     - synthesis to finish for each unit, then timing with the extracted
+       parasitics
      - ``make pnr``
    * - default placement
-     - 16, 1,024, 4,096
+     - whole gate at 16, 1,024, 4,096
      - synthesis to detailed placement, then timing with placement parasitics
      - ``make pnr-default-place``
    * - gate-level test
      - 4, 256, 512
-     - the routed netlist in Icarus
+     - prg_top with every unit replaced by its routed netlist, in Icarus
      - ``make gls``
 
-These targets take hours and are not part of CI. ``make pnr-report`` repeats
-the sign-off checks on a finished layout.
+These targets take hours and are not part of CI. ``make -j2 pnr`` lays out
+two units at a time, which fits in 23 GB, because detailed routing of
+prg_ledger and prg_oot takes up to 8.6 and 7.4 GB. ``make pnr-report`` repeats
+the sign-off checks on finished layouts.
+
+Units
+-----
+
+``PRG_UNIT`` selects the top module of a run, and the configuration passes each
+unit the size parameters it has. Everything prg_top contains besides the units
+is one AND gate (``init_done``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Flops
+     - Macros
+   * - prg_ingress
+     - 3,170
+     - 824
+     - none
+   * - prg_ref
+     - 9,018
+     - 1,329
+     - 10 fakeram7_256x32, 2 fakeregfile_128x64
+   * - prg_check
+     - 11,261
+     - 1,090
+     - none
+   * - prg_oot
+     - 17,833
+     - 2,468
+     - 6 fakeregfile_128x64
+   * - prg_ledger
+     - 10,622
+     - 790
+     - 24 fakeregfile_128x64
+   * - prg_rate
+     - 8,018
+     - 962
+     - none
+   * - prg_egress
+     - 5,441
+     - 1,578
+     - none
+   * - prg_csr
+     - 13,950
+     - 2,172
+     - none
 
 Flow settings
 -------------
@@ -45,151 +89,258 @@ Flow settings
 - Synthesis reads the RTL through slang with ``PRG_ASAP7_MACROS`` defined, so
   arrays of more than 4,096 bits map to fakeram7 and fakeregfile macros.
 - The core is sized for 35% utilization with an aspect ratio of 1, and global
-  placement aims at a density of 0.58. Macros keep a 2 um halo.
+  placement aims at a density of 0.58. Macros keep a 2 um halo. prg_ref gets
+  25%, because its twelve macros and their halos took 44% of a core sized for
+  35% and detailed placement found no site for 26 cells between them.
 - The flow times the slow corner (WC, SS libraries) and the fast corner (BC,
   FF libraries).
-- Hold repair must keep 150 ps of setup slack and leaves 10 ps of hold
-  margin, as explained below.
-- The macro placer of the flow places the small build's macros. At the
-  default size it ran for over half an hour on 480 macros without a result,
-  so syn/macro_grid.tcl places them in fixed rows at the bottom of the core.
+- Timing repair after clock tree synthesis must keep 150 ps of setup slack
+  while it repairs hold, and leaves 10 ps of hold margin. It runs from
+  syn/cts_repair.tcl instead of the flow's own step, with a budget of 50%
+  added buffers instead of 20%, because prg_csr needed more than 3,000 hold
+  buffers and the flow's step stopped 4 ps short.
+- The macro placer of the flow places every unit's macros. At the default size
+  it ran for over half an hour on 480 macros without a result, so
+  syn/macro_grid.tcl places them in fixed rows at the bottom of the core. The
+  default build also skips the floorplan's timing repair, which works on
+  wire-load estimates. There the ledger's address and strobe nets, each
+  reaching 384 macros before buffering, missed by 4.5 ns, and the repair made
+  no progress in 40 minutes.
+
+Unit port budgets
+-----------------
+
+A unit laid out on its own gets the budgets of the gate's ports on its own
+ports: 1,100 ps of input delay and 1,100 ps of output delay, with a 50 ps
+minimum input delay. The constraint file makes three exceptions, each for a
+port that starts or ends at a register in the neighbouring unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Budget
+     - Reason
+   * - ``i_event_s4`` to ``i_event_s7``
+     - 600 ps input delay
+     - driven straight from prg_ingress's pipeline registers
+   * - ``i_s7_long_room``, ``i_s7_short_room``
+     - 600 ps input delay
+     - driven straight from prg_check's stage-7 registers
+   * - ``o_saturation_event``
+     - 300 ps output delay
+     - only sets a sticky status flop in prg_csr, through one gate
+
+600 ps covers up to 300 ps of clock tree latency at the launching register,
+its 150 ps clock-to-output and the wire. With the uniform budgets the
+open-order table's stage-7 report match (about 650 ps of logic from the event
+slot to its outputs) missed by 60 ps, and the ledger's limit compares and
+saturation event missed by 38 to 191 ps.
+
+Paths that cross units, such as the stage-7 chain from the open-order table
+through the ledger to the final verdict, are not timed by the unit layouts.
+``make synth`` times them in the whole default build, without wires. The
+whole small build was last timed with global-route wires before the register
+block gained write strobes, and that figure is given under Results.
 
 Hold repair and the port-to-port paths
 --------------------------------------
 
-The clock tree of the small build has 320 to 770 ps of latency, while the
-constraints give every input a minimum delay of 50 ps from the ideal clock.
-Every path from an input to a flop therefore needs up to 510 ps of added
-delay, about 9,000 hold buffers in all. Three inputs also reach outputs
+The constraints give every input a minimum delay of 50 ps from the ideal
+clock, while the clock trees have 100 to 300 ps of latency in the units and
+320 to 770 ps in the whole small build. Every path from an input to a flop
+therefore needs added delay, and units that capture many inputs straight into
+flops need thousands of hold buffers (prg_csr captures the open-order debug
+row and the write data). In the whole gate three inputs also reach outputs
 through logic alone (``i_rst_n`` gates the ready and valid outputs, and the
 output treadys make ``o_order_tready``). With the flow's default setting the
 hold buffers went onto the trunk that these paths share with the flop
 branches, and ``o_fwd_tvalid`` failed setup by 4.7 ps after clock tree
 synthesis. With 150 ps of setup margin required during hold repair, the same
 placement gave +46.7 ps at the slow corner and +6.6 ps of hold slack at the
-fast corner after clock tree synthesis.
+fast corner.
 
 Sign-off checks
 ---------------
 
-``make pnr`` runs the flow and then syn/pnr_report.py, which times the routed
-design in OpenSTA with the parasitics that OpenRCX extracted at the finish
-step and reads the detailed-route log. It fails when a report or log line is
-missing or cannot be parsed, and when any of the following holds:
+``make pnr`` lays out each unit and then runs syn/pnr_report.py, which times
+every routed unit in OpenSTA with the parasitics that OpenRCX extracted at the
+finish step and reads its detailed-route log. It prints a column per unit and
+the worst and total figures, and it fails when a unit has no layout, when a
+report or log line is missing or cannot be parsed, and when any of the
+following holds for a unit:
 
 - setup or hold slack is negative at either corner,
 - the detailed router leaves a DRC violation,
 - a signal net with more than one pin has no wire.
 
-``make gls`` runs two tests on the routed netlist (6_final.v) in Icarus, with
-the ASAP7 cell models of the flow and our own macro models from rtl/asap7.
-Every flop and macro output starts at X. The reset check
-(dv/tests/test_gate_reset.py) holds reset for four cycles with idle inputs and
-then requires every ready and valid output to be known in each of the next 64
-cycles. The smoke test (dv/tests/test_smoke.py) runs unchanged with the
-reference model, with ``PRG_GATE_LEVEL=1`` set so that the environment does
-not look inside the netlist.
+``make gls`` builds prg_top from its RTL with every unit replaced by its
+routed netlist (6_final.v), the ASAP7 cell models of the flow and our own
+macro models from rtl/asap7, and runs two tests in Icarus. Every flop and
+macro output starts at X. The reset check (dv/tests/test_gate_reset.py) holds
+reset for four cycles with idle inputs and then requires every ready and valid
+output to be known in each of the next 64 cycles. The smoke test
+(dv/tests/test_smoke.py) runs unchanged with the reference model, with
+``PRG_GATE_LEVEL=1`` set so that the environment does not look inside the
+netlist.
 
 Results
 -------
 
-We have not yet finished a routed layout, so no sign-off figure exists and
-``make pnr`` has not passed. The small build routes globally without overflow.
-Detailed routing with four threads ran out of memory on a 23 GB machine. The
-system stopped it after 41 minutes, at a peak of 24.0 GB, when it had covered
-40% of its first pass. A second detailed route with two threads, on the
-placement made with the margins below, was stopped after 46 minutes at 10% of
-its first pass, when less than 4 GB of the machine was left. The figures
-below come from the flow's own reports after global routing, with
-global-routing parasitics and a propagated clock. One placement was made
-without the two repair margins, and clock tree synthesis and global routing
-then ran on it twice, once with the margins now in syn/config.mk (setup 150 ps
-and hold 10 ps) and once with the flow's default of none. A run of
-``make pnr`` from scratch also applies the setup margin in the floorplan
-stage, so its figures can differ slightly.
+Sign-off layout
+~~~~~~~~~~~~~~~
+
+Six of the eight units are routed and pass every sign-off check at both
+corners: prg_ingress, prg_check, prg_oot, prg_rate, prg_egress and prg_csr.
+prg_ref and prg_ledger had not finished detailed routing when these notes
+were written, so ``make pnr`` has not passed. Their state is given below the
+table.
+
+The figures below are from ``make pnr-report`` on the finished layouts, timed
+with the extracted parasitics at both corners. Cells count every standard cell
+after repair, hold buffers included, and leave out tap and filler cells.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Target
-     - With the margins
-     - Without
-   * - setup WNS (slow corner)
-     - 0 ps or more
-     - +119.4 ps
-     - +11.4 ps
-   * - setup TNS
-     - 0 ps
-     - 0 ps
-     - 0 ps
-   * - hold WNS (fast corner)
-     - 0 ps or more
-     - +27.2 ps
-     - +0.2 ps
-   * - hold TNS
-     - 0 ps
-     - 0 ps
-     - 0 ps
-   * - global-route overflow
+   * - Unit
+     - Setup WNS, WC / BC (ps)
+     - Hold WNS, WC / BC (ps)
+     - Cells
+     - Macros
+     - Core (um2)
+     - Utilization
+     - DRC
+     - Power, WC (mW)
+   * - prg_ingress
+     - +276.5 / +437.1
+     - +20.0 / +31.0
+     - 4,178
      - 0
-     - 0 (14.4% of the track resources used)
+     - 1,435
+     - 41.5%
      - 0
-   * - standard-cell instances, with tap cells
-     - none
-     - 91,625
-     - 91,001
-   * - macros
-     - none
-     - 42 (32 fakeregfile_128x64 and 10 fakeram7_256x32)
-     - 42
-   * - core area
-     - none
-     - 64,195 um2 (die 257.6 um square)
-     - 64,195 um2
-   * - utilization (cells and macros over core)
-     - none
-     - 37.2%
-     - 37.1%
-   * - total power, default activity
-     - none
-     - 97.1 mW
-     - 97.0 mW
+     - 0.615
+   * - prg_check
+     - +239.9 / +421.3
+     - +49.6 / +34.2
+     - 12,191
+     - 0
+     - 4,280
+     - 37.5%
+     - 0
+     - 3.458
+   * - prg_oot
+     - +146.6 / +407.8
+     - +102.5 / +21.9
+     - 18,628
+     - 6
+     - 11,403
+     - 36.2%
+     - 0
+     - 14.447
+   * - prg_rate
+     - +771.6 / +1006.8
+     - +33.4 / +27.8
+     - 8,173
+     - 0
+     - 3,082
+     - 36.6%
+     - 0
+     - 2.426
+   * - prg_egress
+     - +467.4 / +705.3
+     - +31.4 / +29.8
+     - 5,891
+     - 0
+     - 2,621
+     - 37.8%
+     - 0
+     - 1.170
+   * - prg_csr
+     - +653.2 / +1003.5
+     - +55.9 / +34.7
+     - 18,065
+     - 0
+     - 5,529
+     - 41.7%
+     - 0
+     - 1.819
 
-The flow reports each figure as the worst over both corners. The tightest
-setup paths are the port-to-port ones (``o_fwd_tvalid`` with the committed
-margins, ``o_report_tready`` without), and the worst
-register-to-register setup slack is +439.0 ps.
-The flow took 31 minutes for global routing and 15 minutes for clock tree
-synthesis with the committed settings, and no stage up to global routing
-needed more than 2.7 GB.
+The tightest setup paths are prg_oot's stage-7 report outputs (+146.6 ps at
+the slow corner), which start at the event slot and run through the report
+match. The unit layouts took 38 to 128 minutes each on an 8-core machine
+shared by up to five layouts at a time, with a peak of 2.0 to 7.4 GB per
+stage. The machine ran out of memory twice with four or five layouts at once.
 
-Detailed routing, the DRC count, the extracted-parasitics timing at both
-corners and the unrouted-net check of ``make pnr`` are still to be run to a
-result. The routed netlist does not yet exist either, so ``make gls`` has
-been run on two earlier netlists of the small build instead, and both tests
-passed on each:
+prg_ledger and prg_ref were stopped by the shortage of memory and routed
+again from their global routes. At the time of writing, prg_ledger (24
+macros) was in its second detailed-route pass with 1,804 violations left
+after 80% of it, at 8.6 GB, and prg_ref (12 macros) had started its second
+pass with 2,987 violations. Both passed every earlier step, and their
+synthesized netlists pass the gate-level test.
 
-.. list-table::
-   :header-rows: 1
+Earlier runs of the whole small build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-   * - Netlist
-     - Reset check from X
-     - Smoke test
-   * - after synthesis (1_2_yosys.v)
-     - pass
-     - pass (1,780 cycles, 105 s)
-   * - after clock tree synthesis with hold buffers (written from 4_cts.odb)
-     - pass
-     - pass (1,780 cycles, 247 s)
+Before the layout was split into units, the whole small build was taken to
+global routing on the tree before the register block gained write strobes
+and word decoding (``syn/pnr.sh BUILD small grt``, the flow's global-route
+reports). It had 91,625 instances with tap cells and 42 macros on a 64,195 um2
+core (37.2% utilization), no routing overflow, and with the repair margins now
+in syn/config.mk a setup WNS of +119.4 ps and a hold WNS of +27.2 ps, both
+with TNS 0, worst over the two corners, with global-route parasitics. This is
+the latest figure with wires for the paths that cross units. Its detailed
+routing ran out of memory twice: with four threads it was stopped at 24.0 GB
+after 41 minutes, 40% through its first pass, and with two threads at 46
+minutes, 10% through, when less than 4 GB of the machine was left.
 
 Default build
 ~~~~~~~~~~~~~
 
-The default build synthesized to 139,777 cells with 440 fakeregfile_128x64
-and 40 fakeram7_256x32 macros, and the floorplan stage grew it to 174,002
-cells on a 667 um square die. Global placement was stopped after 56 minutes,
-in its second timing-driven pass, to free memory for the detailed routing
-above (it had reached 4.7 GB). Its first pass inserted 39,490 buffers in
-7,051 nets. We have no placement timing figure for the default
-build yet.
+The default build synthesized to 139,832 cells with 440 fakeregfile_128x64
+and 40 fakeram7_256x32 macros. Global placement finished after about an hour
+at 4.5 GB, with the macros on the fixed grid. Its last timing-driven pass
+buffered the design and reported a worst slack of -1.1 ns. Timed with
+placement parasitics straight after global placement (``PRG_PLACE_STAGE=global``
+with syn/place_report.tcl), before the resizer repairs slew and load, the worst
+setup slack at the slow corner is -14,141 ps, with 24,335 failing endpoints.
+The worst path runs from the ledger's registered row select
+(``u_ledger.u_table.g_macros.read_row_r``) through the read multiplexer of
+the 384 register-file tiles to ``u_ledger.data_s7_r``. Most of its delay is
+one NAND2 gate driving 204 fF of wire across the 667 um die, which the resizer
+would have split, so this figure overstates the miss.
+
+After the resizer had repaired slew and load (the flow's own report of that
+step, with placement parasitics and an ideal clock) the worst setup slack at
+the slow corner is -4,068.7 ps, with a TNS of -11.75 us, and the worst path
+is the same: the row select reaches the far tiles' multiplexer through a chain
+of about twenty buffers across the die. Detailed placement and
+``make pnr-default-place``'s own timing after it had not finished when these
+notes were written.
+
+The read multiplexer was the known risk of the default build. A fix would move the row
+select and a first level of the multiplexer next to each group of tiles and
+register their outputs, which changes the ledger's read latency and its
+forwarding, so it needs its own change and tests.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` was run with ``--stage mixed``, which takes the routed netlist
+of every unit that has one and the synthesized netlist of the others: six
+routed units (prg_ingress, prg_check, prg_oot, prg_rate, prg_egress, prg_csr)
+and the synthesized prg_ref and prg_ledger. The reset check and the smoke
+test passed (7.1 us simulated, 90 s). In the reset check, the ready and valid
+outputs and 41 control nets between the units are known in every cycle after
+reset. Earlier runs with all eight units synthesized, and with the unrouted
+units taken after global routing, passed as well.
+
+prg_top is built from its RTL, compiled with ``SYNTHESIS`` defined, because
+Icarus cannot parse its three concurrent assertions. Icarus refuses parameter
+overrides on a module that has no parameters, so dv/gls.py copies each unit
+netlist into its build folder and adds the three size parameters to the
+module header, with a check that stops elaboration on any value other than
+the small build's. The run fails on a missing netlist, a port that the
+netlist and prg_top's instance do not share, a file with more than one module
+and any port-width warning.

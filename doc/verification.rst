@@ -106,16 +106,16 @@ discarded. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
 monitor is not started there and the environment logs one line saying that the
 compare is off.
 
-With the bucket compare in place, dv/run.py passed all 76 test runs over the
-six parameter sets. The table gives the commits compared on the small and
-default sets, summed over each module's tests. Each commit is one ledger, one
-open-order and one bucket compare, so the compare counts are equal. The ledger
-and open-order write columns count the compares in which a write was expected
-and seen, and the bucket column counts the passing orders. On these two sets
-720 bucket writes fell in a cycle that was not a ready cycle, most of them in
-test_random (389 on the small set and 268 on the default set). The four other
-sets added 12,481 compares with 3,166 bucket writes.
-test_corners, test_stateful and test_reset run on the small set only.
+In the CI run recorded in the README, dv/run.py passed all 78 test runs over
+the six parameter sets, with 74,735 commits compared. The table gives the
+commits compared on the small and default sets, summed over each module's
+tests. Each commit is one ledger, one open-order and one bucket compare, so the
+compare counts are equal. The ledger and open-order write columns count the
+compares in which a write was expected and seen, and the bucket column counts
+the passing orders. On these two sets 1,109 bucket writes fell in a cycle that
+was not a ready cycle. The four other sets added 13,373 compares with 3,366
+bucket writes. test_corners, test_stateful and test_reset run on the small set
+only.
 
 .. list-table::
    :header-rows: 1
@@ -133,55 +133,55 @@ test_corners, test_stateful and test_reset run on the small set only.
      - 347
      - 186
    * - test_random
-     - small
-     - 10649
-     - 4552
-     - 5239
-     - 1799
+     - default
+     - 11977
+     - 5010
+     - 5715
+     - 1987
    * - test_random
-     - default
-     - 10623
-     - 4021
-     - 4579
-     - 1540
-   * - test_registers
      - small
-     - 912
-     - 742
-     - 805
-     - 505
+     - 11717
+     - 5243
+     - 6038
+     - 2097
    * - test_registers
      - default
-     - 1488
+     - 15168
      - 1316
      - 1378
      - 1078
+   * - test_registers
+     - small
+     - 14592
+     - 742
+     - 805
+     - 505
    * - test_reset
      - small
-     - 196 (2 discarded)
+     - 198
      - 98
      - 103
      - 77
    * - test_review
-     - small
+     - default
      - 112
      - 57
      - 81
      - 23
    * - test_review
-     - default
+     - small
      - 112
      - 57
      - 81
      - 23
    * - test_smoke
-     - small
+     - default
      - 14
      - 6
      - 7
      - 4
    * - test_smoke
-     - default
+     - small
      - 14
      - 6
      - 7
@@ -193,17 +193,17 @@ test_corners, test_stateful and test_reset run on the small set only.
      - 203
      - 109
    * - test_throughput
-     - small
-     - 3002
-     - 2257
-     - 2573
-     - 1076
-   * - test_throughput
      - default
      - 3002
      - 2655
      - 2997
      - 1500
+   * - test_throughput
+     - small
+     - 3002
+     - 2257
+     - 2573
+     - 1076
 
 Assertions
 ~~~~~~~~~~
@@ -962,7 +962,8 @@ their initialisation sweeps take longest. Every simulation has a work folder
 and a coverage file of its own. The unit runner prints each build and test log
 whole when it ends, and both tables keep the order of the plan.
 
-The latest runs gave these results.
+The CI run recorded in the README gave these results, except ``make test-macros``,
+which is not part of CI and was not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -970,17 +971,17 @@ The latest runs gave these results.
    * - Run
      - Result
    * - ``make test``, top level
-     - model self-tests and 68 test runs over the six sets pass
+     - model self-tests and 78 test runs over the six sets pass
    * - ``make test``, unit benches
      - 14 of 14 pass
    * - ``make coverage``
-     - 6 of 6 checks pass
+     - 10 of 10 checks pass (six line and branch checks, four interaction groups)
    * - ``make test-macros``
      - 2 of 2 pass
    * - ``make mutants``
-     - 59 of 60 killed and one waived, in 1033 s eight at a time
+     - 59 of 60 killed and one waived, in 1046 s four at a time
 
-dv/run.py measured these targets in the same ``make test`` run.
+dv/run.py measured these targets in the same run.
 
 .. list-table::
    :header-rows: 1
@@ -990,13 +991,13 @@ dv/run.py measured these targets in the same ``make test`` run.
      - Measured
    * - latency in ready cycles
      - 12
-     - 12 for all 7956 passed and 13513 rejected orders
+     - 12 for all 12025 passed and 25407 rejected orders
    * - sustained order rate, small, default and max
      - 0.25 per cycle
      - 1500 orders in 6002 cycles on each, with 0.25 reports per cycle
    * - order tready low with both outputs ready
      - never
-     - 0 of 223654 cycles
+     - 0 of 340205 cycles
 
 Test counts and CI time
 -----------------------

@@ -7,7 +7,8 @@ PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress
 
 .PHONY: pnr pnr-units pnr-report gls pnr-default-place
 
-# make -j3 pnr lays out three units at a time, which fits in 23 GB.
+# make -j2 pnr lays out two units at a time. Detailed routing of prg_ledger and prg_oot takes
+# up to 8.6 and 7.4 GB.
 pnr: pnr-units
 	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
 

@@ -85,9 +85,9 @@ make lint elab test coverage formal mutants
 | `make mutants` | 60 deliberate one-line RTL faults in two draws, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
-| `make pnr` | place and route of the small build (4, 256, 512) and its sign-off checks |
+| `make pnr` | place and route of the small build (4, 256, 512) unit by unit, and the sign-off checks of every unit |
 | `make pnr-default-place` | the default build through placement, with its setup slack |
-| `make gls` | the reset check from X and the smoke test on the routed small build in Icarus |
+| `make gls` | the reset check from X and the smoke test in Icarus on prg_top built from the routed unit netlists |
 
 `make synth`, `make pnr`, `make pnr-default-place` and `make gls` take from
 many minutes to hours and are not part of CI.
@@ -97,64 +97,81 @@ OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 
 ## Measured results
 
-The figures below come from runs on this tree unless the note under the
-table says otherwise. Test figures are from one `.ci/run` on a clean clone with an empty HOME, on an 8-core
-machine shared with a layout run.
+The figures below come from runs on this tree. Test figures are from one
+`.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was
+also running four layouts, with TEST_JOBS=4 and MUTANT_JOBS=4 set to spare
+memory for them (CI itself uses eight jobs).
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, passed orders | exactly 12 ready cycles | 12 for every order (11,080 orders) | `make test` |
-| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (15,327 orders) | `make test` |
+| Latency, passed orders | exactly 12 ready cycles | 12 for every order (12,025 orders) | `make test` |
+| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (25,407 orders) | `make test` |
 | Sustained order rate, reports at one per four cycles | one order per four cycles | 0.250 orders per cycle (1,500 orders in 6,002 cycles) on the small, default and largest builds | `make test` |
-| Order tready low while both outputs are ready | never | 0 of 252,799 cycles | `make test` |
-| Ledger and open-order state after every event | equal to the model's | 44,059 commits compared, every ledger and open-order write equal, in every top-level test on all six sets | `make test` |
-| Top-level and unit tests | all pass | 91 passed, 0 failed (77 in the top-level runner over six parameter sets, model self-tests included, and 14 unit runs) | `make test` |
+| Order tready low while both outputs are ready | never | 0 of 340,205 cycles | `make test` |
+| Ledger, open-order and bucket state after every event | equal to the model's | 74,735 commits compared, every ledger, open-order and bucket write equal, in every top-level test on all six sets | `make test` |
+| Top-level and unit tests | all pass | 93 passed, 0 failed (79 in the top-level runner over six parameter sets, model self-tests included, and 14 unit runs) | `make test` |
 | RTL line coverage | 90% | 100.0% (1177 of 1177) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (449 of 449) | `make coverage` |
-| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, 169 listed as unreachable with their reasons | `make coverage` |
+| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 12 times, 169 listed as unreachable with their reasons | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
 | Mutants | every row killed, at most two waived | 59 of 60 killed by their named test, one waived (M41, not observable at the ports); 60 passed, 0 failed | `make mutants` |
-| CI run | - | 184 passed, 0 failed in 33 minutes (aim 30, limit 60), with the machine shared | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 26.5 minutes (1,589 s) | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
-| Setup and hold slack after route, small build, both corners | 0 ps or more | not reached, because detailed routing ran out of memory (see known issues) | `make pnr` |
-| Setup slack after global route, small build, worst corner | 0 ps or more | +119.4 ps, TNS 0 (global-route parasitics, not extracted) | `make pnr` (stages up to global route) |
-| Hold slack after global route, small build, worst corner | 0 ps or more | +27.2 ps, TNS 0 | `make pnr` (stages up to global route) |
-| Small build after global route | - | 91,625 cell instances with tap cells, 42 macros, 64,195 um2 core, 37.2% utilization, 97.1 mW at default activity, no routing overflow | `make pnr` (stages up to global route) |
-| Gate-level reset check from X and smoke test | pass | pass on the synthesized netlist and on the netlist after clock tree synthesis; not run on a routed netlist | `make gls` (on those netlists) |
-| Setup slack after placement, default build | 0 ps or more | not reached (see known issues) | `make pnr-default-place` |
+| Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | six of eight units routed and met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps and +21.9 ps, TNS 0; prg_ref and prg_ledger still in detailed routing (see known issues) | `make pnr` |
+| Router DRC violations and unrouted nets, routed units | none | none in the six routed units | `make pnr` |
+| Gate-level reset check from X and smoke test | pass | pass with the six routed unit netlists and the synthesized prg_ref and prg_ledger (`--stage mixed`) | `make gls` |
+| Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock) | `make pnr-default-place` |
 
-The layout figures were measured on the tree before the register block gained
-write strobes and word decoding. Those changes touch only the register block,
-and the synthesis figures above are from this tree. doc/layout.rst gives
-the layout settings and the figures in full.
+doc/layout.rst gives the layout settings, the unit port budgets and the
+figures of every unit in full.
 
 ## Known issues
 
-- `make pnr` has not passed, so 1.0 is not signed off. Detailed routing of
-  the small build (91,625 instances after hold repair) ran out of memory on a
-  23 GB machine: with four threads it was stopped at 24.0 GB after 41
-  minutes, 40% through its first pass. A second run with two threads, on the
-  settings now in syn/config.mk, was stopped after 46 minutes at 10% of its
-  first pass, when the machine had less than 4 GB left. The figures above stop
-  at global route. The requirements allow layout unit by unit past 40,000
-  cells, and that has not been set up.
-- CI took 33 minutes on a shared machine, above the half-hour aim of the
-  requirements and inside the one-hour limit.
-- `make gls` has run on the synthesized netlist and on the netlist after clock
-  tree synthesis, not on a routed one, because none exists.
-- The default build has no placement timing figure. Global placement of its
-  174,002 cells was stopped after 56 minutes at 4.7 GB to free memory for the
-  routing run. The flow's macro placer did not finish on its 480 macros, so
-  syn/macro_grid.tcl places them in fixed rows, a floorplan that has not been
-  timed.
+- `make pnr` has not passed, so 1.0 is not signed off. Six units are routed
+  and pass every check. prg_ledger and prg_ref were stopped by the shortage of
+  memory while five layouts ran at once, and were routed again from their
+  global routes. When this was written prg_ledger was in its second
+  detailed-route pass with 1,804 violations left after 80% of it, and prg_ref
+  had started its second pass with 2,987. The small build as a whole does not
+  route in 23 GB: its detailed routing was stopped at 24.0 GB.
+- The unit layouts do not time the paths that cross units, such as the
+  stage-7 chain from the open-order table through the ledger to the final
+  verdict. `make synth` times them in the whole default build without wires.
+  The only figure with wires is from the whole small build at global routing
+  (+119.4 ps setup, +27.2 ps hold), made before the register block gained
+  write strobes and word decoding.
+- Three unit layouts were not made from the final text of syn/config.mk and
+  syn/constraints.sdc. prg_check ran before timing repair after clock tree
+  synthesis moved to syn/cts_repair.tcl, with the flow's own repair, which did
+  not reach its buffer limit there. prg_csr and prg_oot were synthesized with
+  earlier versions of the constraint file, which differ from the final one
+  only in lines that match none of their ports. Their synthesis logs were
+  overwritten by a stopped rerun, so their flow run times are incomplete.
+- The default build fails setup after placement by 4,068.7 ps at the slow
+  corner (TNS -11.75 us), on the path from the ledger's registered row select
+  through the read multiplexer of its 384 register-file tiles, which sit in
+  fixed rows across a 667 um die. The read path has not yet been
+  restructured (a row select and first multiplexer level registered next to
+  each group of tiles), and detailed placement and timing after it had not
+  finished when this was written.
+- `make gls` has run with six routed unit netlists and the synthesized
+  netlists of prg_ref and prg_ledger, not with all eight routed. The netlists run without delays, and the unit clock
+  trees are three to six buffers deep, so a flop whose clock passes more
+  buffers than its launching flop's clock could capture new data in
+  simulation where silicon would not. No run showed it, but a gate-level
+  failure could be such a race rather than a design bug. prg_top's own
+  assertions are not compiled at gate level.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
-- Bucket levels have no observation point, so at the top level a wrong level
-  shows only through a later verdict.
 - The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
   write across it, so a load that wrongly kept the loaded value in the written
   bytes would pass as a correct load one cycle later.
+- Buckets are compared with the model after each commit only, so a stray
+  bucket write after a test's last commit would not be seen.
+- Every reachable interaction bin is hit at least ten times in CI, but
+  `make coverage` fails only on an empty bin, and the pair phase of
+  test_random reads the model's state to steer its stimulus.
 - Each mutant runs against one test on the small set only. M41 (the reset
   value of a forwarding match register, not observable at the ports) is
   waived, not proved equivalent.
