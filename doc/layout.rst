@@ -315,9 +315,11 @@ After the resizer had repaired slew and load (the flow's own report of that
 step, with placement parasitics and an ideal clock) the worst setup slack at
 the slow corner is -4,068.7 ps, with a TNS of -11.75 us, and the worst path
 is the same: the row select reaches the far tiles' multiplexer through a chain
-of about twenty buffers across the die. Detailed placement and
-``make pnr-default-place``'s own timing after it had not finished when these
-notes were written.
+of about twenty buffers across the die. Detailed placement then failed: it
+found no legal site for 386 of 337,072 cells, most of them buffers that the
+resizer had put among the rows of macros (``DPL-0036``), so
+``make pnr-default-place`` stopped before its own timing step. The figure
+after the resizer is the best we have for the default build.
 
 The read multiplexer was the known risk of the default build. A fix would move the row
 select and a first level of the multiplexer next to each group of tiles and

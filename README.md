@@ -121,7 +121,7 @@ memory for them (CI itself uses eight jobs).
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | six of eight units routed and met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps and +21.9 ps, TNS 0; prg_ref and prg_ledger still in detailed routing (see known issues) | `make pnr` |
 | Router DRC violations and unrouted nets, routed units | none | none in the six routed units | `make pnr` |
 | Gate-level reset check from X and smoke test | pass | pass with the six routed unit netlists and the synthesized prg_ref and prg_ledger (`--stage mixed`) | `make gls` |
-| Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock) | `make pnr-default-place` |
+| Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock, the flow's resizer report); detailed placement then failed | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
 figures of every unit in full.
@@ -153,8 +153,9 @@ figures of every unit in full.
   through the read multiplexer of its 384 register-file tiles, which sit in
   fixed rows across a 667 um die. The read path has not yet been
   restructured (a row select and first multiplexer level registered next to
-  each group of tiles), and detailed placement and timing after it had not
-  finished when this was written.
+  each group of tiles). Detailed placement then found no legal site for 386
+  of 337,072 cells, mostly resizer buffers among the macro rows, so
+  `make pnr-default-place` stops with an error before its own timing.
 - `make gls` has run with six routed unit netlists and the synthesized
   netlists of prg_ref and prg_ledger, not with all eight routed. The netlists run without delays, and the unit clock
   trees are three to six buffers deep, so a flop whose clock passes more
