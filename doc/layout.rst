@@ -33,7 +33,7 @@ whole, and taken through placement.
 
 These targets take hours and are not part of CI. ``make -j2 pnr`` lays out
 two units at a time, which fits in 23 GB, because detailed routing of
-prg_ledger and prg_oot takes up to 8.6 and 7.4 GB. ``make pnr-report`` repeats
+prg_ledger and prg_oot takes up to 9.3 and 7.4 GB. ``make pnr-report`` repeats
 the sign-off checks on finished layouts.
 
 Units
@@ -190,11 +190,12 @@ Results
 Sign-off layout
 ~~~~~~~~~~~~~~~
 
-Six of the eight units are routed and pass every sign-off check at both
-corners: prg_ingress, prg_check, prg_oot, prg_rate, prg_egress and prg_csr.
-prg_ref and prg_ledger had not finished detailed routing when these notes
-were written, so ``make pnr`` has not passed. Their state is given below the
-table.
+All eight units are routed and pass every sign-off check at both corners:
+the worst setup slack is +146.6 ps at the slow corner and +407.8 ps at the
+fast corner (prg_oot), the worst hold slack +20.0 ps (prg_ingress, slow) and
++13.2 ps (prg_ref, fast), with no negative TNS, no router DRC violation and no
+unrouted net. Over the eight units there are 97,284 cells, 11,213 flops and 42
+macros on 71,928 um2 of core, at 92.4 mW (slow corner, default activity).
 
 The figures below are from ``make pnr-report`` on the finished layouts, timed
 with the extracted parasitics at both corners. Cells count every standard cell
@@ -221,6 +222,15 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - 41.5%
      - 0
      - 0.615
+   * - prg_ref
+     - +254.4 / +426.7
+     - +98.7 / +13.2
+     - 13,360
+     - 12
+     - 20,913
+     - 26.8%
+     - 0
+     - 16.708
    * - prg_check
      - +239.9 / +421.3
      - +49.6 / +34.2
@@ -239,6 +249,15 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - 36.2%
      - 0
      - 14.447
+   * - prg_ledger
+     - +180.4 / +725.9
+     - +103.0 / +50.8
+     - 16,798
+     - 24
+     - 22,666
+     - 37.2%
+     - 0
+     - 51.771
    * - prg_rate
      - +771.6 / +1006.8
      - +33.4 / +27.8
@@ -270,15 +289,17 @@ after repair, hold buffers included, and leave out tap and filler cells.
 The tightest setup paths are prg_oot's stage-7 report outputs (+146.6 ps at
 the slow corner), which start at the event slot and run through the report
 match. The unit layouts took 38 to 128 minutes each on an 8-core machine
-shared by up to five layouts at a time, with a peak of 2.0 to 7.4 GB per
-stage. The machine ran out of memory twice with four or five layouts at once.
-
-prg_ledger and prg_ref were stopped by the shortage of memory and routed
-again from their global routes. At the time of writing, prg_ledger (24
-macros) was in its second detailed-route pass with 1,804 violations left
-after 80% of it, at 8.6 GB, and prg_ref (12 macros) had started its second
-pass with 2,987 violations. Both passed every earlier step, and their
-synthesized netlists pass the gate-level test.
+shared by up to five layouts at a time, with a peak of 2.0 to 9.3 GB per
+stage (prg_ledger in detailed routing). The machine ran out of memory twice
+with four or five layouts at once. prg_ledger, prg_ref and prg_rate were
+stopped by it in detailed routing and routed again from their global routes,
+so their run times count only the last detailed route. prg_check was laid out
+before timing repair after clock tree synthesis moved to syn/cts_repair.tcl,
+with the flow's own repair, which stayed within its buffer limit there.
+prg_csr and prg_oot were synthesized with earlier versions of the constraint
+file, which differ from the final one only in lines that match none of their
+ports. A stopped rerun overwrote their synthesis logs, so their run times
+leave synthesis out (marked + by the report).
 
 Earlier runs of the whole small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,14 +350,11 @@ forwarding, so it needs its own change and tests.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` was run with ``--stage mixed``, which takes the routed netlist
-of every unit that has one and the synthesized netlist of the others: six
-routed units (prg_ingress, prg_check, prg_oot, prg_rate, prg_egress, prg_csr)
-and the synthesized prg_ref and prg_ledger. The reset check and the smoke
-test passed (7.1 us simulated, 90 s). In the reset check, the ready and valid
-outputs and 41 control nets between the units are known in every cycle after
-reset. Earlier runs with all eight units synthesized, and with the unrouted
-units taken after global routing, passed as well.
+``make gls`` passed on the routed netlists of all eight units: the reset
+check and the smoke test (7.1 us simulated, 85 s). In the reset check the
+ready and valid outputs and 41 control nets between the units are known in
+every cycle after reset. Earlier runs with every unit synthesized, and with
+some units taken after global routing, passed as well.
 
 prg_top is built from its RTL, compiled with ``SYNTHESIS`` defined, because
 Icarus cannot parse its three concurrent assertions. Icarus refuses parameter

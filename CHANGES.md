@@ -2,9 +2,10 @@
 
 ## 1.0, not yet released
 
-The first version, with the ID register at 0x50524710. It is released once
-layout sign-off (`make pnr`) passes, which it has not yet done (see the
-README's known issues).
+The first version, with the ID register at 0x50524710. Layout sign-off
+(`make pnr`, the small build unit by unit) passes. It is released once the
+default build also meets timing after placement, which it does not yet do
+because of the ledger's read multiplexer (see the README's known issues).
 
 - Order path from ingress to egress with exactly 12 ready cycles for every
   order, pass or reject, and independent backpressure on the two outputs.

@@ -118,9 +118,9 @@ memory for them (CI itself uses eight jobs).
 | CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 26.5 minutes (1,589 s) | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
-| Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | six of eight units routed and met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps and +21.9 ps, TNS 0; prg_ref and prg_ledger still in detailed routing (see known issues) | `make pnr` |
-| Router DRC violations and unrouted nets, routed units | none | none in the six routed units | `make pnr` |
-| Gate-level reset check from X and smoke test | pass | pass with the six routed unit netlists and the synthesized prg_ref and prg_ledger (`--stage mixed`) | `make gls` |
+| Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
+| Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
+| Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
 | Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock, the flow's resizer report); detailed placement then failed | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
@@ -128,13 +128,10 @@ figures of every unit in full.
 
 ## Known issues
 
-- `make pnr` has not passed, so 1.0 is not signed off. Six units are routed
-  and pass every check. prg_ledger and prg_ref were stopped by the shortage of
-  memory while five layouts ran at once, and were routed again from their
-  global routes. When this was written prg_ledger was in its second
-  detailed-route pass with 1,804 violations left after 80% of it, and prg_ref
-  had started its second pass with 2,987. The small build as a whole does not
-  route in 23 GB: its detailed routing was stopped at 24.0 GB.
+- `make pnr` passes for the small build laid out unit by unit. The small
+  build as a whole does not route in 23 GB (its detailed routing was stopped
+  at 24.0 GB), and 1.0 is not released while the default build misses timing
+  after placement (below).
 - The unit layouts do not time the paths that cross units, such as the
   stage-7 chain from the open-order table through the ledger to the final
   verdict. `make synth` times them in the whole default build without wires.
@@ -143,11 +140,10 @@ figures of every unit in full.
   write strobes and word decoding.
 - Three unit layouts were not made from the final text of syn/config.mk and
   syn/constraints.sdc. prg_check ran before timing repair after clock tree
-  synthesis moved to syn/cts_repair.tcl, with the flow's own repair, which did
-  not reach its buffer limit there. prg_csr and prg_oot were synthesized with
-  earlier versions of the constraint file, which differ from the final one
-  only in lines that match none of their ports. Their synthesis logs were
-  overwritten by a stopped rerun, so their flow run times are incomplete.
+  synthesis moved to syn/cts_repair.tcl, with the flow's own repair, which
+  stayed within its buffer limit there. prg_csr and prg_oot were synthesized
+  with earlier versions of the constraint file, which differ from the final
+  one only in lines that match none of their ports.
 - The default build fails setup after placement by 4,068.7 ps at the slow
   corner (TNS -11.75 us), on the path from the ledger's registered row select
   through the read multiplexer of its 384 register-file tiles, which sit in
@@ -156,8 +152,7 @@ figures of every unit in full.
   each group of tiles). Detailed placement then found no legal site for 386
   of 337,072 cells, mostly resizer buffers among the macro rows, so
   `make pnr-default-place` stops with an error before its own timing.
-- `make gls` has run with six routed unit netlists and the synthesized
-  netlists of prg_ref and prg_ledger, not with all eight routed. The netlists run without delays, and the unit clock
+- `make gls` runs the netlists without delays, and the unit clock
   trees are three to six buffers deep, so a flop whose clock passes more
   buffers than its launching flop's clock could capture new data in
   simulation where silicon would not. No run showed it, but a gate-level
