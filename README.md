@@ -100,7 +100,8 @@ OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 The figures below come from runs on this tree. Test figures are from one
 `.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was
 also running four layouts, with TEST_JOBS=4 and MUTANT_JOBS=4 set to spare
-memory for them (CI itself uses eight jobs).
+memory for them. A second `.ci/run` on the idle machine with the default eight
+jobs gave the same counts in 942 s.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -115,7 +116,7 @@ memory for them (CI itself uses eight jobs).
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 12 times, 169 listed as unreachable with their reasons | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
 | Mutants | every row killed, at most two waived | 59 of 60 killed by their named test, one waived (M41, not observable at the ports); 60 passed, 0 failed | `make mutants` |
-| CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 26.5 minutes (1,589 s) | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 15.7 minutes (942 s) on the idle machine, 26.5 minutes (1,589 s) beside four layouts | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
