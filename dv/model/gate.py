@@ -1193,13 +1193,9 @@ class GateModel:
         field = self._field_mask(address)
         if address in regs:
             return OKAY_ONLY, lambda: regs.__setitem__(address, self._merge(regs[address], data, strobe) & field)
-        if Reg.LEDGER_DATA0 <= address < Reg.LEDGER_DATA0 + 4 * LEDGER_DATA_WORDS:
-
-            def store():
-                word = (address - Reg.LEDGER_DATA0) // 4
-                self._ledger_data_write(word, data, strobe, field)
-
-            return OKAY_ONLY, store
+        word = self._ledger_word(address)
+        if word is not None:
+            return OKAY_ONLY, lambda: self._ledger_data_write(word, data, strobe, field)
         # A command refuses any strobe but a full one, before its other conditions
         if self._write_only(address) and strobe != FULL_STROBE:
             return SLVERR_ONLY, None
