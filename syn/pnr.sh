@@ -9,6 +9,11 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 
+# The flow's own makefile has rules that only hold when it runs one step at a time (the floorplan
+# SDC is made as a side product of the floorplan database), so it must not join the jobserver of
+# a parallel make that lays out several units at once.
+unset MAKEFLAGS MFLAGS
+
 # Yosys's abc hangs when TERM is unset or dumb or TMPDIR is a long path.
 export TMPDIR=/tmp
 if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
