@@ -1,4 +1,5 @@
 rtl/prg_pkg.sv
+rtl/prg_ram_read_select.sv
 rtl/prg_ram_1rw.sv
 rtl/prg_ram_1r1w.sv
 rtl/prg_fifo.sv

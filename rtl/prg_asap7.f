@@ -7,6 +7,7 @@ rtl/asap7/fakeram7_256x32.sv
 rtl/asap7/fakeregfile_32x46.sv
 rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_128x64.sv
+rtl/prg_ram_read_select.sv
 rtl/prg_ram_1rw.sv
 rtl/prg_ram_1r1w.sv
 rtl/prg_fifo.sv

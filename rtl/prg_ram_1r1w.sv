@@ -61,15 +61,15 @@ module prg_ram_1r1w #(
 
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row_r;
     logic [TILE_ADDR_W-1:0] tile_read_address;
     logic [TILE_ADDR_W-1:0] tile_write_address;
     logic [PADDED_W-1:0] padded_wdata;
     logic [TILE_WIDTH-1:0] write_mask;
     // Padding bits of the last column are written as zero and never read.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PADDED_W-1:0] row_rdata[ROWS];
+    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [ROWS-1:0][WIDTH-1:0] row_word;
 
     if (ROWS > 1) begin : g_row_select
       assign read_row  = i_read_address[ADDR_W-1:TILE_ADDR_W];
@@ -88,8 +88,9 @@ module prg_ram_1r1w #(
       logic tile_read;
       logic tile_write;
 
-      assign tile_read  = i_read && (read_row == ROW_W'(row));
+      assign tile_read = i_read && (read_row == ROW_W'(row));
       assign tile_write = i_write && (write_row == ROW_W'(row));
+      assign row_word[row] = row_rdata[row][WIDTH-1:0];
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (TILE_DEPTH == 32) begin : g_32x46
@@ -133,13 +134,16 @@ module prg_ram_1r1w #(
     end
 
     // READ SELECT
-    always_ff @(posedge i_clk) begin
-      if (i_read) begin
-        read_row_r <= read_row;
-      end
-    end
-
-    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+    prg_ram_read_select #(
+        .ROWS (ROWS),
+        .WIDTH(WIDTH)
+    ) u_read_select (
+        .i_clk      (i_clk),
+        .i_read     (i_read),
+        .i_row      (read_row),
+        .i_row_rdata(row_word),
+        .o_rdata    (o_rdata)
+    );
   end
 `endif
 

@@ -57,13 +57,13 @@ module prg_ram_1rw #(
     localparam int unsigned PADDED_W = COLUMNS * TILE_WIDTH;
 
     logic [ROW_W-1:0] address_row;
-    logic [ROW_W-1:0] read_row_r;
     logic [TILE_ADDR_W-1:0] tile_address;
     logic [PADDED_W-1:0] padded_wdata;
     // Padding bits of the last column are written as zero and never read.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [PADDED_W-1:0] row_rdata[ROWS];
+    logic [ROWS-1:0][PADDED_W-1:0] row_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic [ROWS-1:0][WIDTH-1:0] row_word;
 
     if (ROWS > 1) begin : g_row_select
       assign address_row = i_address[ADDR_W-1:TILE_ADDR_W];
@@ -77,7 +77,8 @@ module prg_ram_1rw #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic tile_enable;
 
-      assign tile_enable = i_enable && (address_row == ROW_W'(row));
+      assign tile_enable   = i_enable && (address_row == ROW_W'(row));
+      assign row_word[row] = row_rdata[row][WIDTH-1:0];
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (TILE_DEPTH == 64) begin : g_64x21
@@ -103,13 +104,16 @@ module prg_ram_1rw #(
     end
 
     // READ SELECT
-    always_ff @(posedge i_clk) begin
-      if (i_enable && !i_write) begin
-        read_row_r <= address_row;
-      end
-    end
-
-    assign o_rdata = row_rdata[read_row_r][WIDTH-1:0];
+    prg_ram_read_select #(
+        .ROWS (ROWS),
+        .WIDTH(WIDTH)
+    ) u_read_select (
+        .i_clk      (i_clk),
+        .i_read     (i_enable && !i_write),
+        .i_row      (address_row),
+        .i_row_rdata(row_word),
+        .o_rdata    (o_rdata)
+    );
   end
 `endif
 

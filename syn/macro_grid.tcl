@@ -2,6 +2,11 @@
 # together. The hierarchical macro placer ran for over half an hour on the 480 macros of the
 # default build without a result, so that build uses this fixed grid and leaves the upper part
 # of the core to the cells. A procedure keeps its names out of the flow's global variables.
+#
+# Names sort as a dictionary, so that tile row 2 comes before tile row 10 and the rows of one
+# read-select group are neighbours. Every macro row has a channel of standard-cell rows below it,
+# beside the read-data pins at the bottom of each tile. Without it the halos closed the whole
+# array to cells, and detailed placement found no site for the resizer's wire buffers there.
 proc place_macro_grid {} {
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
@@ -11,6 +16,7 @@ proc place_macro_grid {} {
   set halo_y [expr { round($halo_y * $dbu) }]
   set site_width [expr { round(0.054 * $dbu) }]
   set row_height [expr { round(0.270 * $dbu) }]
+  set channel [expr { 40 * $row_height }]
 
   # MACROS IN ORDER
   set macros {}
@@ -20,18 +26,18 @@ proc place_macro_grid {} {
       lappend macros [list [$master getName] [$inst getName] [$master getWidth] [$master getHeight]]
     }
   }
-  set macros [lsort -index 0 [lsort -index 1 $macros]]
+  set macros [lsort -index 0 [lsort -dictionary -index 1 $macros]]
 
   # ROWS
   set x [expr { [$core xMin] + $halo_x }]
-  set y [expr { [$core yMin] + $halo_y }]
+  set y [expr { [$core yMin] + $channel + $halo_y }]
   set row_top $y
   set row_master ""
   foreach macro $macros {
     lassign $macro master name width height
     if { $row_master != "" && ($master != $row_master || $x + $width + $halo_x > [$core xMax]) } {
       set x [expr { [$core xMin] + $halo_x }]
-      set y [expr { $row_top + 2 * $halo_y }]
+      set y [expr { $row_top + 2 * $halo_y + $channel }]
     }
     set row_master $master
     set x [expr { int(ceil(double($x) / $site_width)) * $site_width }]
