@@ -271,8 +271,13 @@ With PRG_ASAP7_MACROS defined, arrays of more than 4,096 bits map to the PDK's
 macros and smaller ones stay in flops. A one-port array uses fakeram7_64x21
 tiles up to 64 words and fakeram7_256x32 tiles above. A two-port array uses
 fakeregfile_32x46, _64x64 or _128x64 tiles by depth. Depth tiles are selected
-by the high address bits and width tiles sit side by side, with a registered
-row select on the read mux. At the default size this gives 384 register-file
+by the high address bits and width tiles sit side by side. The read mux is an
+AND-OR tree (prg_ram_read_select) in which every row of tiles has its own
+select flop, loaded with the decoded row on each read, and rows are gathered
+in groups of eight neighbours before the groups are combined. A single
+registered row number would drive the select of every tile output across the
+array, and at the default size placement could not buffer that net within the
+cycle. At the default size this gives 384 register-file
 tiles for the ledger, 48 for the open-order table, 8 for the reference table
 and 40 one-port tiles for the instrument limit banks. The platform's own
 Verilog models of these macros cannot be used, so rtl/asap7 holds our models

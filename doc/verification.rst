@@ -582,7 +582,7 @@ RAM macro models
 ``make test-macros`` copies rtl/ into its build folder, defines
 PRG_ASAP7_MACROS and runs test_smoke on small and default with the macro
 models of rtl/asap7. Arrays of more than 4,096 bits then go through the ASAP7
-macro tiles, with their row decode and registered row select, and smaller ones
+macro tiles, with their row decode and per-row read select, and smaller ones
 stay in flops. The macro models drive X under the same rules as the wrapper
 models. Only the smoke test runs this way.
 
