@@ -1,4 +1,4 @@
-"""Compare of the account and global token buckets with the model around every commit."""
+"""Compare of the account and global token buckets with the model around every commit and at the end of a test."""
 
 BUCKET_W = 16
 WINDOW_W = 48
@@ -14,7 +14,8 @@ class BucketCompare:
 
     A passing order that commits in cycle c writes its account's bucket and the global bucket at the edge
     that ends c. In cycle c both still hold the old values, and in cycle c + 1 every bucket must equal the
-    model's state, which also catches a write to the wrong account or a write without a commit.
+    model's state, which also catches a write to the wrong account or a write without a commit. A write after
+    the last commit of a test is caught by the compare at its end.
     """
 
     def __init__(self, dut, accounts, error):
@@ -29,14 +30,19 @@ class BucketCompare:
 
         self.expected = [(0, 0)] * accounts
         self.expected_global = (0, 0)
+        self.before = None  # (account, its bucket, global bucket) from before the latest bucket write
         self.compares = 0
         self.writes = 0
         self.held = 0
         self.stalled = 0  # writes whose cycle is not a ready cycle
+        self.end_compares = 0
+        self.end_drained = 0
+        self.end_beside_write = 0  # end compares made in the cycle of a bucket write
 
     def reset(self):
         self.expected = [(0, 0)] * self.accounts
         self.expected_global = (0, 0)
+        self.before = None
 
     # COMMIT CYCLE
 
@@ -53,7 +59,9 @@ class BucketCompare:
     def expect(self, record):
         if record.account_bucket is None:
             return
-        self.expected[record.event.fields.account] = record.account_bucket
+        account = record.event.fields.account
+        self.before = (account, self.expected[account], self.expected_global)
+        self.expected[account] = record.account_bucket
         self.expected_global = record.global_bucket
 
     # WRITE CYCLE
@@ -66,6 +74,39 @@ class BucketCompare:
         if wrong:
             written = "expected a write" if record.account_bucket is not None else "expected no write"
             self.error(record, f"buckets in the cycle after the commit ({written}): " + ", ".join(wrong))
+
+    # END OF TEST
+
+    def final(self, model, last_commit):
+        """Every bucket against the model's own bucket state, once the test has ended.
+
+        Nothing but a passing commit and reset writes a bucket, so the registers must equal the state the model
+        reached in its last sampled cycle. When that cycle committed a passing order, the test can end before or
+        after the edge that writes it, so the state from before that commit is accepted too, for all buckets
+        together. That write is the one the monitor leaves unchecked at the end.
+        """
+        self.end_compares += 1
+        self.end_drained += model.quiet()
+        state = ([model.buckets.get(account, (0, 0)) for account in range(self.accounts)], model.global_bucket)
+        accepted = [state]
+        if last_commit is not None and last_commit.account_bucket is not None:
+            account, account_before, global_before = self.before
+            buckets = state[0][:]
+            buckets[account] = account_before
+            accepted.append((buckets, global_before))
+            self.end_beside_write += 1
+        seen = ([self._read_account(account) for account in range(self.accounts)], self._read_global())
+        if seen in accepted:
+            return
+        wrong = min((self._state_differences(expected, seen) for expected in accepted), key=len)
+        model.error("bucket compare at the end of the test: " + ", ".join(wrong))
+
+    def _state_differences(self, expected, seen):
+        wrong = [f"account {account} {self._show(expected[0][account], seen[0][account])}"
+                 for account in range(self.accounts) if seen[0][account] != expected[0][account]]
+        if seen[1] != expected[1]:
+            wrong.append(f"global {self._show(expected[1], seen[1])}")
+        return wrong
 
     def _differences(self, accounts):
         wrong = []

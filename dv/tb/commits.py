@@ -78,6 +78,7 @@ class CommitMonitor:
 
         self.records = []
         self.pending = None
+        self.in_reset = False
         self.commits = 0
         self.ledger_compares = 0
         self.ledger_writes = 0
@@ -102,6 +103,7 @@ class CommitMonitor:
         self.records.clear()
         if not self.model.reset_seen:
             return
+        self.in_reset = not rst_n
         if not rst_n:
             if self.pending is not None:
                 self.discarded += 1
@@ -277,6 +279,14 @@ class CommitMonitor:
     # END OF TEST
 
     def finish(self):
+        # The buckets are compared before the last commit is set aside, because that commit decides which states
+        # they may hold.
+        if not self.model.reset_seen or self.in_reset:
+            self.model.error("commit monitor: the test ended before reset or in reset, so the buckets were not "
+                             "compared at its end")
+        else:
+            self.buckets.final(self.model, self.pending)
+
         # A commit in the last sampled cycle has its writes in a cycle that was never sampled.
         if self.pending is not None:
             self.unchecked += 1
@@ -285,7 +295,7 @@ class CommitMonitor:
         self.log.info(
             "per-event compares: ledger %d (%d writes), open-order %d (%d writes), buckets %d (%d writes, "
             "%d held before the write, %d into a stalled cycle) over %d commits, %d discarded by reset, "
-            "%d unchecked at the end",
+            "%d unchecked at the end; bucket compares at the end %d (%d drained, %d beside a write)",
             self.ledger_compares,
             self.ledger_writes,
             self.oot_compares,
@@ -297,6 +307,9 @@ class CommitMonitor:
             self.commits,
             self.discarded,
             self.unchecked,
+            buckets.end_compares,
+            buckets.end_drained,
+            buckets.end_beside_write,
         )
         if self.model_commits and not (self.ledger_compares and self.oot_compares):
             self.model.error(f"commit monitor: {self.model_commits} commits but no per-event compare was made")
@@ -309,4 +322,5 @@ class CommitMonitor:
                              f"{self.unchecked} left unchecked")
         return dict(ledger=self.ledger_compares, oot=self.oot_compares, commits=self.commits,
                     ledger_writes=self.ledger_writes, oot_writes=self.oot_writes, buckets=buckets.compares,
-                    bucket_writes=buckets.writes, bucket_writes_stalled=buckets.stalled)
+                    bucket_writes=buckets.writes, bucket_writes_stalled=buckets.stalled,
+                    bucket_end_compares=buckets.end_compares, bucket_end_drained=buckets.end_drained)
