@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the interaction bins of the random, stateful and review tests and fail on an empty reachable bin.
+"""Merge the interaction bins of the random, stateful and review tests and fail on a reachable bin hit too rarely.
 
 Usage: python3 dv/coverage/interactions.py [--build DIR] [--sets NAME,...] [--coverage]
 """
@@ -18,6 +18,7 @@ from tb.interactions import RESULTS_FILE, TABLE_GROUPS, bins  # noqa: E402
 
 MODULES = ("test_random", "test_stateful", "test_review")
 RAREST = 10
+MIN_HITS = 10  # per reachable bin over the merged runs, from the test plan
 
 
 def expected_runs(sets):
@@ -73,27 +74,33 @@ def main():
 
     # REPORT
     print(f"interaction bins over {len(runs)} runs: {', '.join(f'{m}@{s}' for m, s in runs)}")
-    print(f"\n{'group':16} {'hit':>6} {'reachable':>10} {'%':>6} {'unreachable':>12}")
-    empty = {}
+    print(f"\n{'group':16} {'hit':>6} {'reachable':>10} {'%':>6} {f'under {MIN_HITS}':>9} {'fewest':>7} "
+          f"{'unreachable':>12}")
+    rare = {}
     for group in TABLE_GROUPS:
         names = [name for name, (where, _) in table.items() if where == group]
         reachable = [name for name in names if table[name][1] is None]
         hit = [name for name in reachable if hits[name]]
         share = 100.0 * len(hit) / len(reachable) if reachable else 100.0
-        print(f"{group:16} {len(hit):>6} {len(reachable):>10} {share:6.1f} {len(names) - len(reachable):>12}")
-        empty[group] = [name for name in reachable if not hits[name]]
+        rare[group] = sorted((name for name in reachable if hits[name] < MIN_HITS), key=lambda name: (hits[name], name))
+        fewest = min((hits[name] for name in reachable), default=0)
+        print(f"{group:16} {len(hit):>6} {len(reachable):>10} {share:6.1f} {len(rare[group]):>9} {fewest:>7} "
+              f"{len(names) - len(reachable):>12}")
     hit_unreachable = sorted(name for name, (_, why) in table.items() if why is not None and hits[name])
     for name in hit_unreachable:
         errors.append(f"bin listed as unreachable was hit: {name} ({table[name][1]})")
-    for group in TABLE_GROUPS:
-        if empty[group]:
-            print(f"\nempty {group}:\n  " + "\n  ".join(empty[group]))
-            errors.append(f"{len(empty[group])} reachable {group} bins are empty")
     counted = [name for name, (_, why) in table.items() if why is None]
     rarest = sorted(counted, key=lambda name: (hits[name], name))[:RAREST]
     print(f"\n{RAREST} rarest reachable bins:")
     for name in rarest:
         print(f"  {hits[name]:6}  {name}")
+    for group in TABLE_GROUPS:
+        if rare[group]:
+            print(f"\n{group} under {MIN_HITS} hits:\n  " +
+                  "\n  ".join(f"{hits[name]:6}  {name}" for name in rare[group]))
+            empty = sum(1 for name in rare[group] if not hits[name])
+            errors.append(f"{len(rare[group])} reachable {group} bins have fewer than {MIN_HITS} hits ({empty} "
+                          f"empty), the rarest {', '.join(f'{name} ({hits[name]})' for name in rare[group][:RAREST])}")
     reasons = Counter(why for _, why in table.values() if why is not None)
     print("\nunreachable bins, not counted:")
     for why, count in reasons.items():
@@ -101,7 +108,7 @@ def main():
 
     for error in errors:
         print(f"ERROR: {error}")
-    failed_groups = sum(1 for group in TABLE_GROUPS if empty[group])
+    failed_groups = sum(1 for group in TABLE_GROUPS if rare[group])
     other_errors = len(errors) - failed_groups
     print(f"{len(TABLE_GROUPS) - failed_groups} passed, {failed_groups + (1 if other_errors else 0)} failed")
     return 1 if errors else 0
