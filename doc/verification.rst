@@ -98,9 +98,21 @@ row. Only a passing order writes the buckets.
 
 Cycles in reset are not compared, and a commit whose write cycle falls in
 reset is counted as discarded. Reset returns the expected buckets to zero.
+
+A bucket write after the last commit of a test would escape these compares,
+so every top-level test also compares all account buckets and the global
+bucket with the model when it finishes. The model's bucket state after its
+last sampled cycle is the expected value, with no refill applied, because the
+registers hold the level and window of the last write and change only at a
+passing commit or reset. If that cycle committed a passing order, the test
+can end on either side of the edge that writes it, so the state from before
+that commit is also accepted for all buckets together. A test that ends in
+reset fails, because its buckets cannot be compared.
+
 Each test logs at its end the number of ledger, open-order and bucket
 compares, the writes among them, the bucket writes that fell in a stalled
-cycle and the discarded commits. A test fails when the model committed events
+cycle, the discarded commits and the end compares, with how many of them
+found the gate drained. A test fails when the model committed events
 and the monitor made no compare, or when a commit is neither compared nor
 discarded. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
 monitor is not started there and the environment logs one line saying that the
@@ -116,6 +128,11 @@ the passing orders. On these two sets 1,109 bucket writes fell in a cycle that
 was not a ready cycle. The four other sets added 13,373 compares with 3,366
 bucket writes. test_corners, test_stateful and test_reset run on the small set
 only.
+
+A later ``make test`` with the end compare in place passed the same 78 runs
+with the same 74,735 commits. It made 78 bucket compares at test end, one per
+test, and every one found the gate drained and no bucket write in the last
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1174,21 +1191,23 @@ model's commit records and from the port samples (dv/tb/interactions.py) and
 writes its hits to interactions.jsonl in its results folder.
 dv/coverage/interactions.py merges the files of test_random, test_stateful and
 test_review over the five default sets, prints the hits and the reachable
-bins of each group with the empty ones by name, and fails when:
+bins of each group, the ten rarest reachable bins and every bin below the
+minimum by name with its count, and fails when:
 
-- a reachable bin is empty;
+- a reachable bin has fewer than 10 hits;
 - a results file is missing, empty or has a line that does not parse;
 - a result names a bin that is not in the list;
 - a bin listed as unreachable below was hit.
 
 ``make coverage`` runs it on the coverage builds after the line and branch
 check, and fails if either fails. After a plain run of dv/run.py it can be run
-alone, with ``--sets`` naming the sets that ran.
+alone, with ``--sets`` naming the sets that ran. The minimum applies to the
+sets merged, so the small set alone falls well short of it.
 
-The check fails only on an empty bin, but we keep at least 10 hits on every
-reachable bin in the CI run, so that a harmless change to the random stimulus
-cannot empty one. The report lists the ten rarest reachable bins with their
-counts to show the margin.
+The minimum is 10 hits rather than one, so that a harmless change to the
+random stimulus cannot empty a bin before the check notices. A group with a
+bin below it fails as a whole, and its bins below 10 are listed with their
+counts.
 
 Event pairs
 ~~~~~~~~~~~
@@ -1297,7 +1316,8 @@ Results
 
 ``make coverage`` over the five default sets merged 11 results files (test_random
 on all five sets, test_stateful on small and on the three corner sets, and
-test_review on small and default) and found every reachable bin hit.
+test_review on small and default) and found every reachable bin hit at least
+12 times, so all four groups passed the minimum of 10.
 
 .. list-table::
    :header-rows: 1
@@ -1306,28 +1326,32 @@ test_review on small and default) and found every reachable bin hit.
      - Bins
      - Reachable
      - Hit
+     - Fewest hits
    * - ledger pairs
      - 512
      - 368
      - 368
+     - 13
    * - set pairs
      - 512
      - 488
      - 488
+     - 12
    * - reject stream
      - 42
      - 42
      - 42
+     - 12
    * - corner cases
      - 22
      - 21
      - 21
+     - 12
 
-With the pair phase of test_random, a run of the three modules on the five
-sets gave every reachable bin at least 12 hits. The fewest were for
-commit_mid_burst edge, reject LONG_LIMIT stalled and set order_reject>fill d4
-stall. The same run without the pair phase left 112 reachable bins below 10
-hits, and the fewest (ledger and set reject>fill d1 flow) had 1.
+Three bins had the fewest hits, 12 each: commit_mid_burst edge, reject
+LONG_LIMIT stalled and set order_reject>fill d4 stall. An earlier run of the
+same modules without the pair phase of test_random left 112 reachable bins
+below 10 hits, and the fewest (ledger and set reject>fill d1 flow) had 1.
 
 What is not checked
 -------------------

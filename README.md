@@ -164,11 +164,9 @@ figures of every unit in full.
 - The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
   write across it, so a load that wrongly kept the loaded value in the written
   bytes would pass as a correct load one cycle later.
-- Buckets are compared with the model after each commit only, so a stray
-  bucket write after a test's last commit would not be seen.
-- Every reachable interaction bin is hit at least ten times in CI, but
-  `make coverage` fails only on an empty bin, and the pair phase of
-  test_random reads the model's state to steer its stimulus.
+- The pair phase of test_random reads the model's state (live tokens, free
+  ways and the bins hit so far) to steer its stimulus, so what it sends
+  depends on the model as well as on its seed.
 - Each mutant runs against one test on the small set only. M41 (the reset
   value of a forwarding match register, not observable at the ports) is
   waived, not proved equivalent.
