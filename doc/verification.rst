@@ -486,6 +486,17 @@ asserts on top of that, and the parameter sets it runs on.
        explains all 456 trials, within 16 cycles of BVALID, and in that cycle
        the strobed bytes written and the rest loaded
      - small, default
+   * - test_registers.ledger_load_cycle_seen_by_reads
+     - the same traffic and LEDGER_READ, with a LEDGER_DATA0 read and a
+       DEBUG_STATUS read each swept across the read from 2 cycles before its
+       BVALID to 3 cycles past its bound, a LEDGER_DATA2 write with strobes 0x6
+       and 0x9 swept the same way, and LEDGER_DATA0 reads beside a plain write
+     - every read returns the old or the loaded value, and exactly one load
+       cycle, with one sampling cycle for each register, explains every trial.
+       The load cycle is the one that the model finds from the writes, the
+       cycle in which the data registers change and the cycle in which the
+       done bit is set.
+     - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
        the first cycle after reset
@@ -699,8 +710,10 @@ another kind, the table says so.
      - test_registers.table_commands_at_init_end
      - asserted BVALID offsets -1 to 2
    * - a LEDGER_DATA write in the cycle a ledger debug read loads it
-     - test_registers.ledger_data_write_meets_the_load
-     - asserted single load cycle and the byte merge in that cycle
+     - test_registers.ledger_data_write_meets_the_load,
+       test_registers.ledger_load_cycle_seen_by_reads
+     - asserted single load cycle and the byte merge in that cycle, and the
+       same load cycle seen by reads of LEDGER_DATA and DEBUG_STATUS
    * - LEDGER_WRITE beside an event in flight and after reset
      - test_review.restore_after_reset, unit test_ledger.restore_beside_event
      - asserted both responses, and the unit bench requires the case
@@ -1333,12 +1346,13 @@ What is not checked
 -------------------
 
 - Only the smoke and throughput tests run on the max set.
-- The load cycle of a ledger debug read is found only by sweeping a
-  LEDGER_DATA write across it. A load that wrongly kept the loaded value in
-  the written bytes looks the same as a correct load one cycle later, so that
-  fault is not caught. The sweep runs only with traffic that delays the load,
+- The load of a ledger debug read is swept only with traffic that delays it,
   because on an idle gate the load falls within two cycles of the read's
   BVALID and writes are at least two cycles apart.
+- We read the rule that a debug read sets its DEBUG_STATUS bit and loads its
+  data registers as one step, so test_registers.ledger_load_cycle_seen_by_reads
+  requires both in the same cycle. The interface specification does not name
+  the cycle.
 - The macro tiles are run only by the smoke test at two sizes, and their
   coverage is not measured.
 - Each mutant is run against one test on the small set only.

@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from model.records import (
     ACCT_DATA_WORDS,
+    DEBUG_LEDGER_DONE,
     DEBUG_READ_CYCLES,
     ID_VALUE,
     INST_DATA_WORDS,
@@ -743,17 +744,11 @@ LOAD_STROBES = (0x1, 0x6, 0x9, 0xE)
 LOAD_LEAD = 10  # cycles from the start of the traffic to the LEDGER_READ
 
 
-async def ledger_load_trial(env, rng, word, strobe, delay, background, data):
-    """LEDGER_READ in busy traffic, then a strobed LEDGER_DATA write delay cycles later.
+async def busy_ledger_read(env, rng, delay, probe):
+    """LEDGER_READ in busy traffic, then probe() started delay cycles later.
 
-    Returns the write offset from the read's BVALID, the word read back, the load offsets that the model
-    still allows, and the slot cycles around the read.
+    Returns the read's BVALID cycle, what the probe returned and the slot cycles around the read.
     """
-    address = Reg.LEDGER_DATA0 + 4 * word
-    await env.write_ok(address, background)
-    await env.quiesce()
-    await ClockCycles(env.dut.i_clk, 3)
-
     # Killed orders and unknown-token reports keep the ledger port busy without changing an entry. The load
     # then falls late enough for a write to reach the cycles before it, since writes are two cycles apart.
     slots = []
@@ -770,18 +765,37 @@ async def ledger_load_trial(env, rng, word, strobe, delay, background, data):
     await ClockCycles(env.dut.i_clk, LOAD_LEAD)
     start = cocotb.start_soon(env.write(Reg.LEDGER_READ, 0))
     await ClockCycles(env.dut.i_clk, delay)
-    resp = await env.write_strobe(address, data, strobe)
-    assert (await start) == Resp.OKAY and resp == Resp.OKAY, "LEDGER_READ or LEDGER_DATA write refused"
+    result = await probe()
+    assert (await start) == Resp.OKAY, "LEDGER_READ refused"
     await env.quiesce()
     env.subscribers.remove(on_event)
     read_cycle = [cycle for cycle, a, _, _ in env.write_log if a == Reg.LEDGER_READ][-1]
+    pattern = tuple(cycle - read_cycle for cycle in slots if -8 <= cycle - read_cycle <= DEBUG_READ_CYCLES)
+    return read_cycle, result, pattern
+
+
+async def ledger_load_trial(env, rng, word, strobe, delay, background, data):
+    """LEDGER_READ in busy traffic, then a strobed LEDGER_DATA write delay cycles later.
+
+    Returns the write offset from the read's BVALID, the word read back, the load offsets that the model
+    still allows, and the slot cycles around the read.
+    """
+    address = Reg.LEDGER_DATA0 + 4 * word
+    await env.write_ok(address, background)
+    await env.quiesce()
+    await ClockCycles(env.dut.i_clk, 3)
+
+    async def probe():
+        resp = await env.write_strobe(address, data, strobe)
+        assert resp == Resp.OKAY, "LEDGER_DATA write refused"
+
+    read_cycle, _, pattern = await busy_ledger_read(env, rng, delay, probe)
     write_cycle = [cycle for cycle, a, _, _ in env.write_log if a == address][-1]
 
     # The model drops every load cycle that does not explain the word read back
     words = [value for value, _ in await env.read_burst(
         [Reg.LEDGER_DATA0 + 4 * ((word + i) % LEDGER_DATA_WORDS) for i in range(LEDGER_DATA_WORDS)])]
     loads = {load - read_cycle for load in env.model.ledger_load_cycles()}
-    pattern = tuple(cycle - read_cycle for cycle in slots if -8 <= cycle - read_cycle <= DEBUG_READ_CYCLES)
     return write_cycle - read_cycle, words[0], loads, pattern
 
 
@@ -848,3 +862,122 @@ async def ledger_data_write_meets_the_load(dut):
         if seen != merged or merged in (loaded[word], lanes(background, data, strobe) & field):
             wrong.append((word, hex(strobe), hex(seen), hex(merged)))
     assert not wrong, f"write in the load cycle (word, strobe, read, expected): {wrong}"
+
+
+# LOAD CYCLE SEEN BY READS
+
+READ_SHIFTS = range(-3, 4)  # cycle a read samples, relative to its AR handshake
+
+
+def sweep_row(trials):
+    return " ".join(f"{offset}{'+' if seen else '-'}" for offset, seen in sorted(set(trials)))
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def ledger_load_cycle_seen_by_reads(dut):
+    env = Env(dut)
+    rng = random.Random(42)
+    await env.start()
+    env.outputs_ready()
+    account, instrument = 1, 3
+    await env.write_ok(Reg.CONTROL, 1)
+    await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
+    for i, value in enumerate(LOAD_ENTRY):
+        await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, value)
+    await env.write_ok(Reg.LEDGER_WRITE, 0)
+    loaded = env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+    issues = []
+    env.sample_hooks.append(
+        lambda s: s.csr_read_issue is None or issues.append((env.cycle, s.csr_read_issue & ~3)))
+
+    def issue_cycle(address):
+        return [cycle for cycle, a in issues if a == address][-1]
+
+    address = Reg.LEDGER_DATA0
+    background = loaded[0] ^ 0xA5A5A5A5
+    other = loaded[0] ^ 0x5A5A5A5A
+    wrong = []
+
+    # Read sampling against a plain write, with no debug read near
+    plain = []
+    for delay in range(8):
+        await env.write_ok(address, background)
+        await env.quiesce()
+        task = cocotb.start_soon(env.write(address, other))
+        await ClockCycles(dut.i_clk, delay)
+        value, _ = await env.read(address)
+        assert (await task) == Resp.OKAY, "LEDGER_DATA0 write refused"
+        write_cycle = [cycle for cycle, a, _, _ in env.write_log if a == address][-1]
+        plain.append((write_cycle, issue_cycle(address), value == other))
+        if value not in (background, other):
+            wrong.append(("plain", delay, hex(value)))
+
+    # LEDGER_DATA0 read swept across the load
+    data_reads = []
+    patterns = set()
+    for delay in range(40):
+        await env.write_ok(address, background)
+        await env.quiesce()
+        await ClockCycles(dut.i_clk, 3)
+        read_cycle, (value, _), pattern = await busy_ledger_read(env, rng, delay, lambda: env.read(address))
+        patterns.add(pattern)
+        data_reads.append((read_cycle, issue_cycle(address), value == loaded[0]))
+        if value not in (background, loaded[0]):
+            wrong.append(("data", delay, hex(value)))
+        if data_reads[-1][1] - read_cycle > DEBUG_READ_CYCLES + 2:
+            break
+
+    # DEBUG_STATUS read swept across the start and the end of the read
+    status_reads = []
+    for delay in range(40):
+        await env.quiesce()
+        await ClockCycles(dut.i_clk, 3)
+        read_cycle, (value, _), pattern = await busy_ledger_read(env, rng, delay,
+                                                                 lambda: env.read(Reg.DEBUG_STATUS))
+        patterns.add(pattern)
+        status_reads.append((read_cycle, issue_cycle(Reg.DEBUG_STATUS), bool(value & DEBUG_LEDGER_DONE)))
+        if status_reads[-1][1] - read_cycle > DEBUG_READ_CYCLES + 2:
+            break
+
+    # Strobed LEDGER_DATA2 writes swept across the load, judged by the model
+    word = 2
+    writes = []
+    for strobe in (0x6, 0x9):
+        for delay in range(1, 40):
+            offset, seen, loads, pattern = await ledger_load_trial(env, rng, word, strobe, delay,
+                                                                   loaded[word] ^ 0xA5A5A5A5, ~loaded[word] & MASK32)
+            patterns.add(pattern)
+            writes.append((offset, loads))
+            if offset > DEBUG_READ_CYCLES + 2:
+                break
+
+    # A load one cycle early or late against its DEBUG_STATUS bit moves the data reads off the status reads, and a
+    # load that keeps the loaded value in the written bytes puts the writes one cycle past the data reads.
+    explained = []
+    for load in range(DEBUG_READ_CYCLES + 1):
+        if not all(load in loads for _, loads in writes):
+            continue
+        for data_shift in READ_SHIFTS:
+            if any(seen != (write_cycle <= issue + data_shift) for write_cycle, issue, seen in plain):
+                continue
+            if any(seen != (read_cycle + load <= issue + data_shift) for read_cycle, issue, seen in data_reads):
+                continue
+            for status_shift in READ_SHIFTS:
+                if all(done == (not read_cycle <= issue + status_shift < read_cycle + load)
+                       for read_cycle, issue, done in status_reads):
+                    explained.append((load, data_shift, status_shift))
+
+    env.log.info("LEDGER_DATA0 read against a write (AR minus BVALID, new value seen): %s",
+                 sweep_row((issue - write_cycle, seen) for write_cycle, issue, seen in plain))
+    env.log.info("LEDGER_DATA0 read (AR minus the read's BVALID, loaded value seen): %s",
+                 sweep_row((issue - read_cycle, seen) for read_cycle, issue, seen in data_reads))
+    env.log.info("DEBUG_STATUS read (AR minus the read's BVALID, done seen): %s",
+                 sweep_row((issue - read_cycle, done) for read_cycle, issue, done in status_reads))
+    env.log.info("LEDGER_DATA2 write (offset, load offsets the model allows): %s",
+                 " ".join(f"{offset}:{','.join(map(str, sorted(loads)))}" for offset, loads in writes))
+    env.log.info("(load offset, data read shift, status read shift) that explain every trial: %s", explained)
+    env.finish()
+
+    assert not wrong, f"reads that are neither the old nor the loaded value: {wrong}"
+    assert len(patterns) == 1, f"the traffic around the read differed between trials: {sorted(patterns)}"
+    assert len(explained) == 1, f"(load offset, read shifts) that explain every trial: {explained}"

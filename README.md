@@ -161,9 +161,6 @@ figures of every unit in full.
   assertions are not compiled at gate level.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
-- The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
-  write across it, so a load that wrongly kept the loaded value in the written
-  bytes would pass as a correct load one cycle later.
 - Buckets are compared with the model after each commit only, so a stray
   bucket write after a test's last commit would not be seen.
 - Every reachable interaction bin is hit at least ten times in CI, but
