@@ -161,9 +161,6 @@ figures of every unit in full.
   assertions are not compiled at gate level.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
-- The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
-  write across it, so a load that wrongly kept the loaded value in the written
-  bytes would pass as a correct load one cycle later.
 - The pair phase of test_random reads the model's state (live tokens, free
   ways and the bins hit so far) to steer its stimulus, so what it sends
   depends on the model as well as on its seed.
