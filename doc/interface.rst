@@ -777,8 +777,8 @@ Debug reads and restore
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A debug read takes the table's read port in a cycle the pipeline leaves free,
-then sets its DEBUG_STATUS bit and loads its data registers. Starting a read
-clears its bit. A read takes its key or set from LEDGER_KEY or OOT_SET as they
+then sets its DEBUG_STATUS bit and loads its data registers, both in the same
+cycle. Starting a read clears its bit. A read takes its key or set from LEDGER_KEY or OOT_SET as they
 are in the cycle before its BVALID, so a later write to those registers only
 affects the next read. It completes within 16 cycles while the gate is out of
 reset.
