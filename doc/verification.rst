@@ -524,6 +524,18 @@ asserts on top of that, and the parameter sets it runs on.
        saturated orders, restores, pairs at distances 1 to 4, stalls with read
        data due
      - small, and random_mixed at 64, 4096, 8192
+   * - unit test_ram: full_sweep, random_mixed
+     - 24 prg_ram_1r1w shapes (depths 32, 64, 128, 256, 1024 and 1200 by
+       widths 46, 64, 100 and 180) and 16 prg_ram_1rw shapes (depths 64, 256,
+       1024 and 2400 by widths 21, 32, 64 and 70) at once, each against an
+       associative array. Every word is written and then read in address order,
+       or 3000 cycles of random reads and writes with half the addresses on
+       four hot words are followed by a read of every written word.
+     - every read compared in the next cycle except one that meets a write to
+       its own word, every word compared in the sweep, reads of a word written
+       in the cycle before and such collisions seen, the tile grid and macro of
+       each wrapper as the Memories section of the design notes gives them
+     - macro build (PRG_ASAP7_MACROS) and flop build
 
 The register port selects a register by address bits [11:2], so a manager that
 puts the byte address of a sub-word access on AWADDR reaches the word that

@@ -32,12 +32,27 @@ UNITS = {
             "restore_beside_event",
         ],
     ),
+    "ram": dict(
+        top="prg_ram_tb",
+        params=[],
+        module="test_ram",
+        tests=["full_sweep", "random_mixed"],
+        configs=["macros", "flops"],
+        rtl=["prg_ram_1r1w.sv", "prg_ram_1rw.sv", "prg_ram_read_select.sv", "asap7/*.sv"],
+        bench=["prg_ram_tb_pkg.sv", "prg_ram_1r1w_check.sv", "prg_ram_1rw_check.sv"],
+        # Every tile is flattened into one large C++ model, which compiles in half the time without
+        # optimisation and still simulates in seconds.
+        build_args=["-CFLAGS", "-O0"],
+    ),
 }
 
-# The small set runs every test, the large one the random test at the top of every range
+# The small set runs every test, the large one the random test at the top of every range. The RAM
+# bench runs once with the macro models and once with flop arrays.
 CONFIGS = {
     "small": dict(params=dict(ACCOUNTS=4, INSTRUMENTS=256, OPEN_ORDERS=512), tests=None),
     "large": dict(params=dict(ACCOUNTS=64, INSTRUMENTS=4096, OPEN_ORDERS=8192), tests=["random_mixed"]),
+    "macros": dict(params=dict(RAM_MACROS=1), tests=None, defines=dict(PRG_ASAP7_MACROS=1)),
+    "flops": dict(params=dict(RAM_MACROS=0), tests=None),
 }
 
 BUILD_ARGS = [
@@ -67,6 +82,14 @@ def read_known_issues():
 
 
 def sources(unit, rtl):
+    if "rtl" in UNITS[unit]:
+        files = []
+        for pattern in UNITS[unit]["rtl"]:
+            found = sorted(rtl.glob(pattern))
+            files += found or [rtl / pattern]
+        files += [UNIT_DIR / unit / name for name in UNITS[unit]["bench"]]
+        files.append(UNIT_DIR / unit / f"{UNITS[unit]['top']}.sv")
+        return files, [str(f) for f in files if not f.exists()]
     files = [rtl / "prg_pkg.sv", rtl / "prg_ram_1r1w.sv", rtl / "prg_ram_1rw.sv", rtl / "prg_fifo.sv"]
     files += sorted(rtl.glob(f"prg_{unit}*.sv"))
     files.append(UNIT_DIR / unit / f"{UNITS[unit]['top']}.sv")
@@ -102,7 +125,8 @@ def build_unit(unit, config_name, build_root, rtl, coverage):
             includes=[rtl],
             hdl_toplevel=UNITS[unit]["top"],
             parameters={name: config["params"][name] for name in UNITS[unit]["params"]},
-            build_args=BUILD_ARGS + (COVERAGE_ARGS if coverage else []),
+            defines=config.get("defines", {}),
+            build_args=BUILD_ARGS + UNITS[unit].get("build_args", []) + (COVERAGE_ARGS if coverage else []),
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             log_file=log,
@@ -204,10 +228,12 @@ def run_all(pairs, build_root, rtl, selected, seed, coverage, jobs):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Unit testbenches of the open-order table and the ledger")
+    parser = argparse.ArgumentParser(description="Unit testbenches of the open-order table, the ledger and the RAM "
+                                     "wrappers")
     parser.add_argument("build", nargs="?", default=str(ROOT / "build" / "unit"), help="build folder")
-    parser.add_argument("--unit", choices=sorted(UNITS), action="append", help="unit to test, default both")
-    parser.add_argument("--config", choices=sorted(CONFIGS), action="append", help="parameter set, default both")
+    parser.add_argument("--unit", choices=sorted(UNITS), action="append", help="unit to test, default all")
+    parser.add_argument("--config", choices=sorted(CONFIGS), action="append",
+                        help="parameter set, default every set of the unit")
     parser.add_argument("--test", action="append", help="test name, default all")
     parser.add_argument("--seed", type=int, default=20240611, help="random seed")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder, for example a mutated copy")
@@ -224,9 +250,10 @@ def main():
         for stale in build_root.glob("*_coverage/coverage*.dat"):
             stale.unlink()
 
-    sys.path[:0] = [str(UNIT_DIR), str(UNIT_DIR / "oot"), str(UNIT_DIR / "ledger")]
-    pairs = [(unit, config_name) for unit in args.unit or ["oot", "ledger"]
-             for config_name in args.config or ["small", "large"]]
+    sys.path[:0] = [str(UNIT_DIR)] + [str(UNIT_DIR / unit) for unit in UNITS]
+    pairs = [(unit, config_name) for unit in args.unit or list(UNITS)
+             for config_name in args.config or UNITS[unit].get("configs", ["small", "large"])
+             if config_name in UNITS[unit].get("configs", ["small", "large"])]
     outcome = run_all(pairs, build_root, Path(args.rtl).resolve(), args.test, args.seed, args.coverage, args.jobs)
 
     # A listed failure counts as neither passed nor failed
