@@ -236,13 +236,16 @@ stops the simulation and fails its test. The RTL has no SVA cover properties.
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-dv/unit holds testbenches for prg_oot and prg_ledger. Each drives the event
+dv/unit holds testbenches for prg_oot, prg_ledger and the RAM wrappers. The
+prg_oot and prg_ledger benches drive the event
 pipeline of stages 4 to 7 directly, with random stalls that are denser in the
 cycle after a table read and at commit, and checks each commit output (verdict
 flags, report hit, leaves, key and counted events) against its own model in the
 cycle it appears. Debug reads are compared exactly after a drain and within the
 four-slot lag of the specification during traffic. The benches count the
-situations they produce and fail when a required one never occurred.
+situations they produce and fail when a required one never occurred. The RAM
+bench runs 40 wrapper shapes at once, built once with the ASAP7 macro tiles and
+once with flop arrays, and compares every read with an associative array.
 
 Tests
 -----
@@ -624,7 +627,8 @@ PRG_ASAP7_MACROS and runs test_smoke on small and default with the macro
 models of rtl/asap7. Arrays of more than 4,096 bits then go through the ASAP7
 macro tiles, with their row decode and per-row read select, and smaller ones
 stay in flops. The macro models drive X under the same rules as the wrapper
-models. Only the smoke test runs this way.
+models. Of the top-level tests only the smoke test runs this way. The RAM
+unit bench runs the wrappers with the macro tiles on their own.
 
 Cover points
 ------------
@@ -1387,9 +1391,11 @@ What is not checked
   BVALID and writes are at least two cycles apart.
 - We read the rule that a debug read sets its DEBUG_STATUS bit and loads its
   data registers as one step, so test_registers.ledger_load_cycle_seen_by_reads
-  requires both in the same cycle. The interface specification does not name
-  the cycle.
-- The macro tiles are run only by the smoke test at two sizes, and their
-  coverage is not measured.
+  requires both in the same cycle, as the interface specification states.
+- In the top-level tests the macro tiles run only in the smoke test at two
+  sizes. The RAM unit bench covers every line of the wrappers' macro branches,
+  but that coverage is not merged into make coverage. Verilator has no X, so
+  the bench leaves a read that meets a write to its own address out of the
+  compare instead of checking that it returns X.
 - Each mutant is run against one test on the small set only.
 - Timing at 360 MHz is not checked by simulation.
