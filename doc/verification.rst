@@ -1393,8 +1393,8 @@ What is not checked
   data registers as one step, so test_registers.ledger_load_cycle_seen_by_reads
   requires both in the same cycle, as the interface specification states.
 - In the top-level tests the macro tiles run only in the smoke test at two
-  sizes. The RAM unit bench covers every line of the wrappers' macro branches,
-  but that coverage is not merged into make coverage. Verilator has no X, so
+  sizes. The RAM unit bench runs the wrappers' macro branches, and make
+  coverage counts them from its data. Verilator has no X, so
   the bench leaves a read that meets a write to its own address out of the
   compare instead of checking that it returns X.
 - Each mutant is run against one test on the small set only.
