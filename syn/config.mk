@@ -49,8 +49,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # prg_ref's twelve macros and their halos take 44% of a core sized for 35%, and detailed
-# placement found no site for 26 cells between them, so it gets a larger core.
+# placement found no site for 26 cells between them, so it gets a larger core. In prg_ledger
+# clock tree synthesis put four leaf buffers among its 24 macros, out of reach of a legal site.
 PRG_UTILIZATION_prg_ref = 25
+PRG_UTILIZATION_prg_ledger = 30
 export CORE_UTILIZATION ?= $(or $(PRG_UTILIZATION_$(PRG_UNIT)),35)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
