@@ -283,6 +283,11 @@ and 40 one-port tiles for the instrument limit banks. The platform's own
 Verilog models of these macros cannot be used, so rtl/asap7 holds our models
 with the same pins as the LEF views and the same X rules as the wrappers.
 
+The limit-bank refresh after a COMMIT registers each word between its read
+from the active bank and its write into the shadow bank, two cycles after the
+read. A direct path from one bank's macro outputs to the other's write data
+failed hold in the small layout and setup at the default size.
+
 The ledger's 384 tiles and its 128-to-1 read mux are large, and every read
 address bit drives 384 macro pins. Synthesis needs buffer trees there before
 timing means anything.

@@ -767,13 +767,15 @@ another kind, the table says so.
 Mutants
 -------
 
-dv/mutants/mutants.tsv holds 60 one-line RTL faults from two draws. Each row
+dv/mutants/mutants.tsv holds 59 one-line RTL faults from two draws. Each row
 gives the file, line, kind, old and new text, the test that kills it and the
 outcome. dv/mutants/draw.py picks the lines with shuf on a fixed seed per draw,
 from the logic lines of the units outside port lists and assertions. It takes
 each fault from a fixed list of operators and keeps it only if the design still
 lints. Each draw was committed before any run, and a later draw only adds rows
-on lines not drawn before.
+on lines not drawn before. A row leaves the table only when its line is gone.
+M35 (``copy_write_r <= copy_read`` in prg_ref) left it when the limit-bank copy
+gained a data register and that line was rewritten.
 
 - The first draw (M01 to M30) shares its rows among the units by size, half
   control and half data. prg_fifo, the smallest unit, drew none.
@@ -788,7 +790,7 @@ on lines not drawn before.
 We label each row by what its line does. Handshakes, enables, selects, state,
 queue pointers and counts, and pass or reject flags are control. Payload,
 table contents, addresses, arithmetic and reason codes are data. The table has
-34 control and 26 data rows.
+33 control and 26 data rows.
 
 ``make mutants`` extracts the committed tree, applies each row to its own copy
 and runs the named test alone on the small set. A mutant counts as killed only

@@ -66,9 +66,16 @@ module prg_ref
   logic busy_r;
   logic [INST_ADDR_W-1:0] copy_index_r;
   logic copy_reads_done_r;
+  logic copy_data_r;  // a copy read returns its data in this cycle
+  logic copy_acct_data_r;
+  logic copy_last_data_r;
   logic copy_write_r;
   logic copy_acct_write_r;
+  logic copy_last_write_r;
+  logic [INST_ADDR_W-1:0] copy_read_index_r;
   logic [INST_ADDR_W-1:0] copy_write_index_r;
+  inst_limit_t inst_copy_r;
+  acct_limit_t acct_copy_r;
   logic lookup;
   logic old_bank_waiting;
   logic active_port_taken;
@@ -165,17 +172,28 @@ module prg_ref
   end
 
   // COMMIT AND REFRESH
+  // Copy data is registered between the read of the active bank and the write of the shadow
+  // bank, so no path runs from one bank's macros to the other's. The copy therefore writes each
+  // word two cycles after its read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_bank_r     <= 1'b0;
       busy_r            <= 1'b0;
       copy_index_r      <= '0;
       copy_reads_done_r <= 1'b0;
+      copy_data_r       <= 1'b0;
+      copy_acct_data_r  <= 1'b0;
+      copy_last_data_r  <= 1'b0;
       copy_write_r      <= 1'b0;
       copy_acct_write_r <= 1'b0;
+      copy_last_write_r <= 1'b0;
     end else begin
-      copy_write_r      <= copy_read;
-      copy_acct_write_r <= copy_acct_read;
+      copy_data_r       <= copy_read;
+      copy_acct_data_r  <= copy_acct_read;
+      copy_last_data_r  <= copy_read && (copy_index_r == LAST_INSTRUMENT);
+      copy_write_r      <= copy_data_r;
+      copy_acct_write_r <= copy_acct_data_r;
+      copy_last_write_r <= copy_last_data_r;
       if (i_commit) begin
         active_bank_r     <= !active_bank_r;
         busy_r            <= 1'b1;
@@ -186,7 +204,7 @@ module prg_ref
           copy_index_r      <= copy_index_r + 1'b1;
           copy_reads_done_r <= (copy_index_r == LAST_INSTRUMENT);
         end
-        if (copy_write_r && copy_reads_done_r) begin
+        if (copy_last_write_r) begin
           busy_r <= 1'b0;
         end
       end
@@ -195,7 +213,12 @@ module prg_ref
 
   always_ff @(posedge i_clk) begin
     if (copy_read) begin
-      copy_write_index_r <= copy_index_r;
+      copy_read_index_r <= copy_index_r;
+    end
+    if (copy_data_r) begin
+      copy_write_index_r <= copy_read_index_r;
+      inst_copy_r        <= inst_rdata[active_bank_r];
+      acct_copy_r        <= acct_rdata[active_bank_r];
     end
   end
 
@@ -224,7 +247,7 @@ module prg_ref
       if (init_sweep) begin
         inst_wdata[bank] = '0;
       end else if (copy_write_bank[bank]) begin
-        inst_wdata[bank] = inst_rdata[active_bank_r];
+        inst_wdata[bank] = inst_copy_r;
       end else begin
         inst_wdata[bank] = i_inst_data;
       end
@@ -266,7 +289,7 @@ module prg_ref
       if (init_sweep) begin
         acct_wdata[bank] = '0;
       end else if (copy_acct_write_bank[bank]) begin
-        acct_wdata[bank] = acct_rdata[active_bank_r];
+        acct_wdata[bank] = acct_copy_r;
       end else begin
         acct_wdata[bank] = i_acct_data;
       end
