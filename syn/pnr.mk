@@ -5,12 +5,13 @@ PNR_BUILD = $(BUILD)/pnr
 PNR_DEFAULT_BUILD = $(BUILD)/default
 PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress prg_csr
 
-.PHONY: pnr pnr-units pnr-report gls pnr-default-place
+.PHONY: pnr pnr-units pnr-report pnr-cross gls pnr-default-place
 
 # make -j2 pnr lays out two units at a time. Detailed routing of prg_ledger and prg_oot takes
 # up to 9.3 and 7.4 GB.
 pnr: pnr-units
 	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+	syn/pnr_cross.py $(PNR_BUILD) $(PNR_UNITS)
 
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 
@@ -19,6 +20,10 @@ pnr-unit-%:
 
 pnr-report:
 	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
+
+# Times prg_top assembled from the routed units, working in PNR_BUILD/cross
+pnr-cross:
+	syn/pnr_cross.py $(PNR_BUILD) $(PNR_UNITS)
 
 gls:
 	python3 dv/gls.py --units $(PNR_BUILD) --build $(BUILD)/gls
