@@ -26,6 +26,11 @@ whole, and taken through placement.
      - whole gate at 16, 1,024, 4,096
      - synthesis to detailed placement, then timing with placement parasitics
      - ``make pnr-default-place``
+   * - timing between units
+     - 4, 256, 512
+     - prg_top assembled from the routed units with their parasitics, timed
+       in OpenSTA
+     - ``make pnr-cross``
    * - gate-level test
      - 4, 256, 512
      - prg_top with every unit replaced by its routed netlist, in Icarus
@@ -34,7 +39,8 @@ whole, and taken through placement.
 These targets take hours and are not part of CI. ``make -j2 pnr`` lays out
 two units at a time, which fits in 23 GB, because detailed routing of
 prg_ledger and prg_oot takes up to 9.3 and 7.4 GB. ``make pnr-report`` repeats
-the sign-off checks on finished layouts.
+the sign-off checks on finished layouts, and ``make pnr-cross`` repeats the
+timing between units.
 
 Units
 -----
@@ -139,9 +145,11 @@ saturation event missed by 38 to 191 ps.
 
 Paths that cross units, such as the stage-7 chain from the open-order table
 through the ledger to the final verdict, are not timed by the unit layouts.
-``make synth`` times them in the whole default build, without wires. The
-whole small build was last timed with global-route wires before the register
-block gained write strobes, and that figure is given under Results.
+They are timed on the assembled units, as described under Timing between
+units, and ``make synth`` times them in the whole default build, without
+wires. The whole small build was last timed with global-route wires before
+the register block gained write strobes, and that figure is given under
+Results.
 
 Hold repair and the port-to-port paths
 --------------------------------------
@@ -183,6 +191,112 @@ output to be known in each of the next 64 cycles. The smoke test
 (dv/tests/test_smoke.py) runs unchanged with the reference model, with
 ``PRG_GATE_LEVEL=1`` set so that the environment does not look inside the
 netlist.
+
+Timing between units
+--------------------
+
+A path that leaves one unit and enters another is timed in the unit layouts
+only against the two port budgets. ``make pnr-cross``, which ``make pnr`` also
+runs after the unit checks, times prg_top assembled from the routed units
+instead. It is built in three steps:
+
+- The flow synthesizes prg_top at the small build's sizes with the eight
+  units as black boxes (``SYNTH_BLACKBOXES``), which leaves prg_top's own
+  ``init_done`` gate.
+- OpenSTA reads the libraries of both corners, this netlist and the routed
+  netlist of every unit (6_final.v), and reads each unit's extracted
+  parasitics (6_final.spef) under its instance name, for example
+  ``u_ledger``.
+- The gate is timed with propagated clocks against syn/constraints.sdc, whose
+  port constraints now apply to prg_top's own ports only.
+
+syn/pnr_cross.py prints the setup and hold WNS and TNS of the whole gate and
+of the paths between units at each corner, the clock latency range of every
+unit, and the worst path of each route between units with its launch and
+capture latency. It fails when a unit has no routed netlist or parasitics,
+when a net inside a unit has no parasitics, when a report line is missing or
+cannot be parsed, and when any slack is negative. The full reports of the
+worst paths are written to prg_cross_paths.rpt in the reports folder of
+``PNR_BUILD/cross``.
+
+The figure leaves out the following:
+
+- prg_top's nets have no layout. They are timed with zero wire and no
+  buffers, so every path between units is optimistic by the wire between
+  the units.
+- OpenSTA ties the parasitics of a net to its driver, so the wire from a
+  unit's input pin to its first cell would be lost when the driver is in
+  another unit. Its extracted capacitance is added to prg_top's net as a
+  lumped load, and its resistance is left out.
+- The clock port is ideal, so every unit's clock tree starts at the same
+  time, as it would behind a top-level tree balanced to the unit pins. The
+  wire from each unit's clock pin to its tree roots is lumped as above, which
+  takes 13 to 16 ps from prg_ref's latency at the fast corner and leaves its
+  worst hold slack at +9.6 ps here against +13.2 ps in its own sign-off.
+
+On the unit layouts of the results below, every path meets timing at both
+corners with a TNS of 0. 11,646 of the 14,018 endpoints are reached from
+another unit, 7,627 of them through the advance enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Setup WNS, WC / BC (ps)
+     - Hold WNS, WC / BC (ps)
+   * - between units
+     - +55.1 / +600.1
+     - +133.1 / +80.8
+   * - whole gate
+     - +55.1 / +600.1
+     - +22.6 / +9.6
+
+The worst setup path runs from ``i_rej_tready`` through prg_egress's advance
+logic to a read address of the ledger's register files, with 163.1 ps of
+capture latency. The advance net leaves prg_egress from one BUFx2 and reaches
+six units, so a top-level layout is most likely to break this path. In a
+trial run with 10 and 20 fF added to that net its slack fell to +16.3 and
+-26.1 ps. The worst path between registers of two units runs from prg_oot's
+report match through the ledger's saturation event to prg_csr (+338.0 ps). The
+tightest hold path between units takes ``i_order_tdata`` through prg_ingress
+into prg_egress's delay line (+80.8 ps at the fast corner).
+
+The clock latency of each unit runs from prg_top's clock port to the clock
+pins of its registers and macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Clock latency, WC (ps)
+     - Clock latency, BC (ps)
+   * - prg_ingress
+     - 132.0 to 137.2
+     - 65.4 to 69.4
+   * - prg_ref
+     - 169.3 to 214.7
+     - 94.8 to 138.5
+   * - prg_check
+     - 113.2 to 125.7
+     - 60.2 to 71.6
+   * - prg_oot
+     - 165.3 to 198.1
+     - 97.1 to 113.9
+   * - prg_ledger
+     - 157.5 to 277.4
+     - 92.7 to 218.6
+   * - prg_rate
+     - 113.3 to 122.6
+     - 59.4 to 68.0
+   * - prg_egress
+     - 113.9 to 122.3
+     - 59.0 to 63.3
+   * - prg_csr
+     - 139.3 to 151.1
+     - 75.1 to 83.5
+
+The upper ends in prg_ref and prg_ledger are the clock pins of their macros.
+The run takes about 2 minutes and 1.4 GB of memory.
 
 Results
 -------

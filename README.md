@@ -86,11 +86,12 @@ make lint elab test coverage formal mutants
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
 | `make pnr` | place and route of the small build (4, 256, 512) unit by unit, and the sign-off checks of every unit |
+| `make pnr-cross` | timing of the paths between units on prg_top assembled from the routed units (also run by `make pnr`) |
 | `make pnr-default-place` | the default build through placement, with its setup slack |
 | `make gls` | the reset check from X and the smoke test in Icarus on prg_top built from the routed unit netlists |
 
-`make synth`, `make pnr`, `make pnr-default-place` and `make gls` take from
-many minutes to hours and are not part of CI.
+`make synth`, `make pnr`, `make pnr-cross`, `make pnr-default-place` and
+`make gls` take from many minutes to hours and are not part of CI.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys,
 OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
@@ -121,6 +122,7 @@ jobs gave the same counts in 942 s.
 | Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
 | Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
+| Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +55.1 ps (slow corner) and +600.1 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
 | Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
 | Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock, the flow's resizer report); detailed placement then failed | `make pnr-default-place` |
 
@@ -133,12 +135,14 @@ figures of every unit in full.
   build as a whole does not route in 23 GB (its detailed routing was stopped
   at 24.0 GB), and 1.0 is not released while the default build misses timing
   after placement (below).
-- The unit layouts do not time the paths that cross units, such as the
-  stage-7 chain from the open-order table through the ledger to the final
-  verdict. `make synth` times them in the whole default build without wires.
-  The only figure with wires is from the whole small build at global routing
-  (+119.4 ps setup, +27.2 ps hold), made before the register block gained
-  write strobes and word decoding.
+- `make pnr-cross` times the paths between units on the assembled unit
+  layouts, but prg_top's own nets have no layout and are timed with zero
+  wire, and the clock reaches every unit's tree at the same time. The
+  advance net from prg_egress to six units keeps only +55.1 ps of setup slack
+  there, and 20 fF more on it made the slack negative in a trial. The only
+  figure with top-level wires is from the whole small build at global
+  routing (+119.4 ps setup, +27.2 ps hold), made before the register block
+  gained write strobes and word decoding.
 - Three unit layouts were not made from the final text of syn/config.mk and
   syn/constraints.sdc. prg_check ran before timing repair after clock tree
   synthesis moved to syn/cts_repair.tcl, with the flow's own repair, which
