@@ -49,11 +49,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # prg_ref's twelve macros and their halos take 44% of a core sized for 35%, and detailed
-# placement found no site for 26 cells between them, so it gets a larger core. In prg_ledger
-# clock tree synthesis put four leaf buffers among its 24 macros, out of reach of a legal site.
+# placement found no site for 26 cells between them, so it gets a larger core.
 PRG_UTILIZATION_prg_ref = 25
-PRG_UTILIZATION_prg_ledger = 30
 export CORE_UTILIZATION ?= $(or $(PRG_UTILIZATION_$(PRG_UNIT)),35)
+
+# The macro placer packed prg_ledger's 24 tiles into one block, and clock tree synthesis put a
+# leaf buffer for their clock pins inside it, further from a legal site than detailed placement
+# may move a cell (at 35% and at 30% utilization). The fixed grid leaves a row channel under
+# every row of tiles instead.
+PRG_MACRO_GRID_prg_ledger = $(PRG_ROOT)/syn/macro_grid.tcl
+ifneq ($(PRG_MACRO_GRID_$(PRG_UNIT)),)
+export MACRO_PLACEMENT_TCL ?= $(PRG_MACRO_GRID_$(PRG_UNIT))
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.58

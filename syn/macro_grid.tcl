@@ -1,7 +1,8 @@
 # Rows of macros from the bottom of the core, in name order so that the tiles of one array sit
 # together. The hierarchical macro placer ran for over half an hour on the 480 macros of the
 # default build without a result, so that build uses this fixed grid and leaves the upper part
-# of the core to the cells. A procedure keeps its names out of the flow's global variables.
+# of the core to the cells, and so does prg_ledger's unit layout (see syn/config.mk). A procedure
+# keeps its names out of the flow's global variables.
 #
 # Names sort as a dictionary, so that tile row 2 comes before tile row 10 and the rows of one
 # read-select group are neighbours. Every macro row has a channel of standard-cell rows below it,
