@@ -5,7 +5,7 @@ PNR_BUILD = $(BUILD)/pnr
 PNR_DEFAULT_BUILD = $(BUILD)/default
 PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress prg_csr
 
-.PHONY: pnr pnr-units pnr-report gls pnr-default-place
+.PHONY: pnr pnr-units pnr-report gls gls-sdf-slow gls-sdf-fast pnr-default-place
 
 # make -j2 pnr lays out two units at a time. Detailed routing of prg_ledger and prg_oot takes
 # up to 9.3 and 7.4 GB.
@@ -22,6 +22,10 @@ pnr-report:
 
 gls:
 	python3 dv/gls.py --units $(PNR_BUILD) --build $(BUILD)/gls
+
+# The same tests with the routed delays of every unit, at the slow or the fast corner
+gls-sdf-slow gls-sdf-fast: gls-sdf-%:
+	python3 dv/gls.py --units $(PNR_BUILD) --sdf $* --build $(BUILD)/gls-sdf-$*
 
 pnr-default-place:
 	NUM_CORES=2 syn/pnr.sh $(PNR_DEFAULT_BUILD) default place

@@ -2,13 +2,14 @@
 
 import json
 import logging
+import math
 import os
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 from cocotb_bus.bus import Bus
 from cocotbext.axi import (
     AxiLiteBus,
@@ -43,7 +44,10 @@ from tb.commits import CommitMonitor, gate_level
 from tb.interactions import RESULTS_FILE as INTERACTIONS_FILE
 from tb.interactions import Interactions
 
-CLOCK_NS = 4
+# A gate-level run with routed delays sets its own clock and the time in the cycle at which the
+# monitor samples, because the outputs then settle well after the edge.
+CLOCK_NS = float(os.environ.get("PRG_CLOCK_NS", 4))
+SAMPLE_NS = float(os.environ.get("PRG_SAMPLE_NS", 0))
 ERROR_LOG_LIMIT = 40
 
 
@@ -85,7 +89,7 @@ def budget_ns(cycles):
     """Watchdog for a test: its own cycle budget plus four initialisations, for tests that reset."""
     accounts, instruments, open_orders = parameters()
     init = max(instruments, accounts * instruments, open_orders // OOT_WAYS)
-    return (cycles + 4 * init) * CLOCK_NS
+    return math.ceil((cycles + 4 * init) * CLOCK_NS)
 
 
 class Monitor:
@@ -106,10 +110,9 @@ class Monitor:
         d = self.dut
         model = self.model
         clock = RisingEdge(d.i_clk)
-        settle = ReadOnly()
         while True:
             await clock
-            await settle
+            await (Timer(SAMPLE_NS, unit="ns") if SAMPLE_NS else ReadOnly())
             s = Cycle()
             s.rst_n = int(d.i_rst_n.value)
             s.order_valid = int(d.i_order_tvalid.value)
