@@ -30,6 +30,10 @@ whole, and taken through placement.
      - 4, 256, 512
      - prg_top with every unit replaced by its routed netlist, in Icarus
      - ``make gls``
+   * - gate-level test with routed delays
+     - 4, 256, 512
+     - as above, with each unit's delays at the slow or fast corner, at 2,777 ps
+     - ``make gls-sdf-slow``, ``make gls-sdf-fast``
 
 These targets take hours and are not part of CI. ``make -j2 pnr`` lays out
 two units at a time, which fits in 23 GB, because detailed routing of
@@ -183,6 +187,55 @@ output to be known in each of the next 64 cycles. The smoke test
 (dv/tests/test_smoke.py) runs unchanged with the reference model, with
 ``PRG_GATE_LEVEL=1`` set so that the environment does not look inside the
 netlist.
+
+``make gls`` runs without delays at the testbench's 4 ns clock. The unit clock
+trees are three to six buffers deep, so in that run a flop whose clock passes
+more buffers than its launching flop's clock can capture new data where
+silicon would not.
+
+``make gls-sdf-slow`` and ``make gls-sdf-fast`` run the same two tests with
+the routed delays of every unit. For each unit, OpenROAD (syn/sdf.tcl) reads
+6_final.odb, 6_final.sdc and the extracted parasitics and writes an SDF file
+at the slow (WC) or the fast (BC) corner, and dv/gls.py annotates it on the
+unit's instance in prg_top. The clock then runs at 2,777 ps, the period the
+layouts were timed for.
+
+- The slow view takes the larger delay of every arc. It shows whether the
+  paths that the tests exercise settle within the cycle, including the paths
+  between units that no layout times.
+- The fast view takes the smaller delay. Hold margins are smallest there, so
+  it is the view for races between clock trees of unequal depth.
+
+The SDF reader of Icarus 13 cannot take the file as OpenSTA writes it, so
+dv/gls.py writes a copy in its build folder with these changes:
+
+- Delays are in ns, because Icarus ignores TIMESCALE and takes each value in
+  the time unit of the cell model.
+- Escaped instance names are made plain, in the SDF file and in the netlist
+  copy, because the reader takes no escapes.
+- The COND entries of a pin pair, whose expressions the reader cannot parse,
+  become one IOPATH with the larger value (slow view) or the smaller (fast
+  view).
+- Timing checks are dropped, because Icarus does not run them.
+- The clock-to-output delay of each RAM macro is added to the wires that
+  leave its outputs, because our macro models have no specify block.
+
+The cell models are copied with a precision of 1 ps instead of their 10 ps.
+Icarus rounds every delay to that precision, so wires under 0.5 ps are left
+out, which halves the annotation time. Any SDF message from Icarus fails the
+run.
+
+Two parts of the testbench assume zero delay. It changes its inputs exactly at
+the clock edge, while the layouts were made for inputs that change at least
+50 ps after it, so the wires from prg_top's inputs get the minimum input delay
+of each unit's constraints. The cycle monitor samples the ports in the
+read-only phase of the clock edge, where a netlist without delays already
+shows the new outputs. With delays they change only after the clock tree
+latency and the clock-to-output delay, so the monitor samples 1,677 ps after
+the edge instead (the period less the 1,100 ps output budget).
+
+Annotation takes about 14 minutes, so the two tests share one simulation, with
+the reset check first.
 
 Results
 -------
@@ -355,6 +408,38 @@ check and the smoke test (7.1 us simulated, 85 s). In the reset check the
 ready and valid outputs and 41 control nets between the units are known in
 every cycle after reset. Earlier runs with every unit synthesized, and with
 some units taken after global routing, passed as well.
+
+With the routed delays of all eight units, both tests pass at both corners
+with the clock at 2,777 ps, and every order of the smoke test leaves exactly
+12 cycles after its first beat, as it does without delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - View
+     - Reset check
+     - Smoke test
+     - Wall time
+   * - slow (WC)
+     - pass
+     - pass, 4.9 us simulated
+     - 20.0 min, 14.0 of them until the reset check ends
+   * - fast (BC)
+     - pass
+     - pass, 4.9 us simulated
+     - 20.5 min, 13.6 of them until the reset check ends
+
+Each run needs 2.0 GB. To check the annotation we compared one flop in
+prg_ingress (``_4277_``) at the slow corner: its clock arrives 150 ps after the
+edge in the simulation and 150.4 ps after it in OpenSTA.
+
+A first slow run without the 50 ps input delay on the testbench's inputs did
+not finish the smoke test. We stopped it after 21.8 us, more than four times
+the test's length. At the slow corner, 225 flops that prg_ingress loads from
+its inputs have less than 50 ps of hold slack (the smallest is 20.0 ps, from
+``i_report_tvalid`` to ``report_beats_r[1]``), so an input that changes
+exactly at the clock edge can be captured a cycle early. We did not trace
+which of them stopped the test.
 
 prg_top is built from its RTL, compiled with ``SYNTHESIS`` defined, because
 Icarus cannot parse its three concurrent assertions. Icarus refuses parameter

@@ -88,9 +88,10 @@ make lint elab test coverage formal mutants
 | `make pnr` | place and route of the small build (4, 256, 512) unit by unit, and the sign-off checks of every unit |
 | `make pnr-default-place` | the default build through placement, with its setup slack |
 | `make gls` | the reset check from X and the smoke test in Icarus on prg_top built from the routed unit netlists |
+| `make gls-sdf-slow`, `make gls-sdf-fast` | the same two tests with the routed delays of every unit at the slow or fast corner, at 360 MHz |
 
-`make synth`, `make pnr`, `make pnr-default-place` and `make gls` take from
-many minutes to hours and are not part of CI.
+`make synth`, `make pnr`, `make pnr-default-place` and the gate-level targets
+take from many minutes to hours and are not part of CI.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys,
 OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
@@ -122,6 +123,7 @@ jobs gave the same counts in 942 s.
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
 | Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
 | Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
+| Gate-level reset check and smoke test with routed delays, 360 MHz | pass | pass at the slow and the fast corner with the routed delays of all eight units | `make gls-sdf-slow`, `make gls-sdf-fast` |
 | Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock, the flow's resizer report); detailed placement then failed | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
@@ -153,12 +155,12 @@ figures of every unit in full.
   each group of tiles). Detailed placement then found no legal site for 386
   of 337,072 cells, mostly resizer buffers among the macro rows, so
   `make pnr-default-place` stops with an error before its own timing.
-- `make gls` runs the netlists without delays, and the unit clock
-  trees are three to six buffers deep, so a flop whose clock passes more
-  buffers than its launching flop's clock could capture new data in
-  simulation where silicon would not. No run showed it, but a gate-level
-  failure could be such a race rather than a design bug. prg_top's own
-  assertions are not compiled at gate level.
+- Icarus does not run timing checks, so the gate-level runs with routed
+  delays show a setup or hold violation only where it changes a value that
+  the two tests compare. Between the units they have no wire delay, and
+  prg_top's own assertions are not compiled at gate level. `make gls` runs
+  without delays, so a failure there alone could be a race between clock trees
+  of unequal depth rather than a design bug.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
 - The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
