@@ -441,6 +441,13 @@ its inputs have less than 50 ps of hold slack (the smallest is 20.0 ps, from
 exactly at the clock edge can be captured a cycle early. We did not trace
 which of them stopped the test.
 
+To see that the fast view catches a race between clock trees, we added 300 ps
+to one leaf clock buffer of prg_ingress (``clkbuf_leaf_6_i_clk``, which clocks
+19 flops) in a copy of its SDF file. The smoke test then had not finished
+after 7.9 us and was stopped. Such a stall fails only at the test's own cycle
+budget (234 us at 2,777 ps), which would take about three and a half hours at
+the speed of these runs.
+
 prg_top is built from its RTL, compiled with ``SYNTHESIS`` defined, because
 Icarus cannot parse its three concurrent assertions. Icarus refuses parameter
 overrides on a module that has no parameters, so dv/gls.py copies each unit

@@ -158,9 +158,11 @@ figures of every unit in full.
 - Icarus does not run timing checks, so the gate-level runs with routed
   delays show a setup or hold violation only where it changes a value that
   the two tests compare. Between the units they have no wire delay, and
-  prg_top's own assertions are not compiled at gate level. `make gls` runs
-  without delays, so a failure there alone could be a race between clock trees
-  of unequal depth rather than a design bug.
+  prg_top's own assertions are not compiled at gate level. A run that stalls
+  fails only at the smoke test's cycle budget, after about three and a half
+  hours with delays. `make gls` runs without delays, so a failure there alone
+  could be a race between clock trees of unequal depth rather than a design
+  bug.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
 - The load cycle of a ledger debug read is found only by sweeping a LEDGER_DATA
