@@ -119,8 +119,8 @@ jobs gave the same counts in 942 s.
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
 | Mutants | every row killed, at most two waived | 59 of 60 killed by their named test, one waived (M41, not observable at the ports); 60 passed, 0 failed | `make mutants` |
 | CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 15.7 minutes (942 s) on the idle machine, 26.5 minutes (1,589 s) beside four layouts | `.ci/run` |
-| Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +644.9 ps after synthesis, with pre-placement buffering and no wire load | `make synth` |
-| Cells and macros, default build | - | 139,832 cells, 13,928 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
+| Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +599.9 ps after synthesis (on o_order_tready), hold +27.2 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
+| Cells and macros, default build | - | 107,699 cells, 14,333 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
 | Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
 | Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +55.1 ps (slow corner) and +600.1 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
