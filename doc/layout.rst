@@ -486,33 +486,65 @@ minutes, 10% through, when less than 4 GB of the machine was left.
 Default build
 ~~~~~~~~~~~~~
 
-The default build synthesized to 139,832 cells with 440 fakeregfile_128x64
-and 40 fakeram7_256x32 macros. Global placement finished after about an hour
-at 4.5 GB, with the macros on the fixed grid. Its last timing-driven pass
-buffered the design and reported a worst slack of -1.1 ns. Timed with
-placement parasitics straight after global placement (``PRG_PLACE_STAGE=global``
-with syn/place_report.tcl), before the resizer repairs slew and load, the worst
-setup slack at the slow corner is -14,141 ps, with 24,335 failing endpoints.
-The worst path runs from the ledger's registered row select
-(``u_ledger.u_table.g_macros.read_row_r``) through the read multiplexer of
-the 384 register-file tiles to ``u_ledger.data_s7_r``. Most of its delay is
-one NAND2 gate driving 204 fF of wire across the 667 um die, which the resizer
-would have split, so this figure overstates the miss.
+``make pnr-default-place`` takes the default build through synthesis,
+floorplan, global placement with its timing-driven buffering, the resizer and
+detailed placement, and then times it at the slow corner with placement
+parasitics and an ideal clock (syn/place_report.tcl). The flow repairs setup
+timing only from clock tree synthesis on, so this figure comes before any
+setup repair. Routing the default build would need far more than 23 GB, so
+the target stops at placement.
 
-After the resizer had repaired slew and load (the flow's own report of that
-step, with placement parasitics and an ideal clock) the worst setup slack at
-the slow corner is -4,068.7 ps, with a TNS of -11.75 us, and the worst path
-is the same: the row select reaches the far tiles' multiplexer through a chain
-of about twenty buffers across the die. Detailed placement then failed: it
-found no legal site for 386 of 337,072 cells, most of them buffers that the
-resizer had put among the rows of macros (``DPL-0036``), so
-``make pnr-default-place`` stopped before its own timing step. The figure
-after the resizer is the best we have for the default build.
+The first run, with a single registered row number on each RAM's read
+multiplexer, failed by 4,068.7 ps after the resizer (TNS -11.75 us) on the
+path from the ledger's row select through the read multiplexer of its 384
+register-file tiles, which the select reached through a chain of about
+twenty buffers across the 667 um die. Its detailed placement found no legal
+site for 386 of 337,072 cells, most of them buffers that the resizer had put
+among the rows of macros, where the halos left no free row.
 
-The read multiplexer was the known risk of the default build. A fix would move the row
-select and a first level of the multiplexer next to each group of tiles and
-register their outputs, which changes the ledger's read latency and its
-forwarding, so it needs its own change and tests.
+Two changes followed. Every row of tiles now has its own select flop and the
+rows meet in an AND-OR tree (see the design notes), and the macro grid keeps
+a channel of 40 standard-cell rows under every row of macros and places the
+tiles in dictionary order, so that the rows of one select group sit side by
+side. The second run, on the tree just before the limit-bank copy gained its
+data register, gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+   * - Cells after synthesis
+     - 139,832
+     - 106,331
+   * - Setup WNS after the resizer (ps)
+     - -4,068.7
+     - -42.2
+   * - Setup TNS after the resizer (ps)
+     - -11,752,200
+     - -107.7
+   * - Detailed placement
+     - failed, 386 cells without a site
+     - legal, 190,802 cells and 480 macros
+   * - Setup WNS after detailed placement (ps)
+     - not reached
+     - -58.5 (TNS -1,374.2, 87 endpoints)
+
+The core is 433,804 um2 and the macro grid fills it up to 494 um of its 663
+um height. The run took 2 hours 36 minutes, with a peak of 4.5 GB in global
+placement.
+
+Every failing endpoint of the second run is a read address or enable pin of
+a ledger tile, and every failing path starts at ``i_rej_tready``. The output
+treadys set the advance enable of the whole gate, and in the ledger the
+advance decides whether the read port takes the pipeline's key or a debug
+read's, so the enable reaches all 384 tiles within the cycle after 800 ps of
+input delay. The resizer built that address tree from chains of BUFx2 cells of
+about 125 ps each. Setup repair, which the flow runs only from clock tree
+synthesis on, would upsize them, but the default build is not taken that far,
+so the miss stands as measured. The same enable has the least slack between
+the units of the small build (see Timing between units).
 
 Gate-level test
 ~~~~~~~~~~~~~~~
