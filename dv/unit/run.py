@@ -39,7 +39,7 @@ UNITS = {
         tests=["full_sweep", "random_mixed"],
         configs=["macros", "flops"],
         rtl=["prg_ram_1r1w.sv", "prg_ram_1rw.sv", "prg_ram_read_select.sv", "asap7/*.sv"],
-        bench=["prg_ram_tb_pkg.sv", "prg_ram_1r1w_check.sv", "prg_ram_1rw_check.sv"],
+        bench=["prg_ram_tb_pkg.sv", "prg_ram_check.sv"],
         # Every tile is flattened into one large C++ model, which compiles in half the time without
         # optimisation and still simulates in seconds.
         build_args=["-CFLAGS", "-O0"],

@@ -30,9 +30,10 @@ module prg_ram_tb
 
   // TWO-PORT RAMS
   for (genvar index = 0; index < TWO_PORT_RAMS; index++) begin : g_two_port
-    prg_ram_1r1w_check #(
-        .DEPTH(TWO_PORT_DEPTH[index/TWO_PORT_WIDTHS]),
-        .WIDTH(TWO_PORT_WIDTH[index%TWO_PORT_WIDTHS])
+    prg_ram_check #(
+        .TWO_PORT(1'b1),
+        .DEPTH   (TWO_PORT_DEPTH[index/TWO_PORT_WIDTHS]),
+        .WIDTH   (TWO_PORT_WIDTH[index%TWO_PORT_WIDTHS])
     ) u_check (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -44,9 +45,10 @@ module prg_ram_tb
 
   // ONE-PORT RAMS
   for (genvar index = TWO_PORT_RAMS; index < RAMS; index++) begin : g_one_port
-    prg_ram_1rw_check #(
-        .DEPTH(ONE_PORT_DEPTH[(index-TWO_PORT_RAMS)/ONE_PORT_WIDTHS]),
-        .WIDTH(ONE_PORT_WIDTH[(index-TWO_PORT_RAMS)%ONE_PORT_WIDTHS])
+    prg_ram_check #(
+        .TWO_PORT(1'b0),
+        .DEPTH   (ONE_PORT_DEPTH[(index-TWO_PORT_RAMS)/ONE_PORT_WIDTHS]),
+        .WIDTH   (ONE_PORT_WIDTH[(index-TWO_PORT_RAMS)%ONE_PORT_WIDTHS])
     ) u_check (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),

@@ -120,10 +120,10 @@ async def run_bench(dut, random_traffic):
         result = RESULT.unpack(word >> (index * RESULT.width))
         if result["two_port"]:
             name = "prg_ram_1r1w"
-            ram = dut.g_two_port[index].u_check.u_ram
+            ram = dut.g_two_port[index].u_check.g_two_port.u_ram
         else:
             name = "prg_ram_1rw"
-            ram = dut.g_one_port[index].u_check.u_ram
+            ram = dut.g_one_port[index].u_check.g_one_port.u_ram
         tiles = expected_tiles(result["two_port"], result["depth"], result["width"])
         array = "flops" if tiles is None else f"{tiles[0]}x{tiles[1]} {tiles[2][2:]}"
         errors = result_errors(result, random_traffic) + structure_errors(ram, tiles)

@@ -1,11 +1,12 @@
-// Two-port RAM wrapper driven with writes and reads and checked against an associative array.
-module prg_ram_1r1w_check
+// RAM wrapper driven with writes and reads and checked against an associative array.
+module prg_ram_check
   import prg_ram_tb_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 32,
-    parameter  int unsigned WIDTH  = 46,
-    localparam int unsigned ADDR_W = $clog2(DEPTH),
-    localparam int unsigned HOT    = 4
+    parameter  bit          TWO_PORT = 1'b1,           // prg_ram_1r1w, else prg_ram_1rw
+    parameter  int unsigned DEPTH    = 32,
+    parameter  int unsigned WIDTH    = 46,
+    localparam int unsigned ADDR_W   = $clog2(DEPTH),
+    localparam int unsigned HOT      = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,6 +66,9 @@ module prg_ram_1r1w_check
   endfunction
 
   always @(posedge i_clk) begin
+    logic access;
+    logic access_write;
+    logic [ADDR_W-1:0] address;
     if (!i_rst_n) begin
       reference.delete();
       phase_r <= PHASE_START;
@@ -91,8 +95,9 @@ module prg_ram_1r1w_check
           result_r.mismatches <= result_r.mismatches + 1;
           if (result_r.mismatches < 4) begin
             $display(
-                "prg_ram_1r1w DEPTH %0d WIDTH %0d: read of address %0d in cycle %0d expected %h, seen %h",
-                DEPTH, WIDTH, pending_address_r, pending_cycle_r, expected_r, rdata);
+                "%s DEPTH %0d WIDTH %0d: read of address %0d in cycle %0d expected %h, seen %h",
+                TWO_PORT ? "prg_ram_1r1w" : "prg_ram_1rw", DEPTH, WIDTH, pending_address_r,
+                pending_cycle_r, expected_r, rdata);
           end
         end
       end
@@ -155,10 +160,21 @@ module prg_ram_1r1w_check
           end
         end
         PHASE_RANDOM: begin
-          read_r <= $urandom_range(3) != 0;
-          write_r <= $urandom_range(3) != 0;
-          read_address_r <= random_address();
-          write_address_r <= random_address();
+          if (TWO_PORT) begin
+            read_r <= $urandom_range(3) != 0;
+            write_r <= $urandom_range(3) != 0;
+            read_address_r <= random_address();
+            write_address_r <= random_address();
+          end else begin
+            // One port takes one access per cycle, at one address
+            access = $urandom_range(3) != 0;
+            access_write = 1'($urandom_range(1));
+            address = random_address();
+            read_r <= access && !access_write;
+            write_r <= access && access_write;
+            read_address_r <= address;
+            write_address_r <= address;
+          end
           index_r <= index_r + 1;
           if (index_r + 1 >= i_random_cycles) begin
             index_r <= '0;
@@ -180,22 +196,36 @@ module prg_ram_1r1w_check
   // The strobes are held low in reset because the stimulus flops start random, and a random read
   // address past the end of a short array would trip the wrapper's range assertion before the first
   // reset edge.
-  prg_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .i_clk          (i_clk),
-      .i_read         (read_r && i_rst_n),
-      .i_read_address (read_address_r),
-      .o_rdata        (rdata),
-      .i_write        (write_r && i_rst_n),
-      .i_write_address(write_address_r),
-      .i_wdata        (wdata_r)
-  );
+  if (TWO_PORT) begin : g_two_port
+    prg_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_clk          (i_clk),
+        .i_read         (read_r && i_rst_n),
+        .i_read_address (read_address_r),
+        .o_rdata        (rdata),
+        .i_write        (write_r && i_rst_n),
+        .i_write_address(write_address_r),
+        .i_wdata        (wdata_r)
+    );
+  end else begin : g_one_port
+    prg_ram_1rw #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_enable ((read_r || write_r) && i_rst_n),
+        .i_write  (write_r),
+        .i_address(write_r ? write_address_r : read_address_r),
+        .i_wdata  (wdata_r),
+        .o_rdata  (rdata)
+    );
+  end
 
   always_comb begin
     o_result = result_r;
-    o_result.two_port = 1'b1;
+    o_result.two_port = TWO_PORT;
     o_result.depth = COUNT_W'(DEPTH);
     o_result.width = COUNT_W'(WIDTH);
   end
