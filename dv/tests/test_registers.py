@@ -799,19 +799,24 @@ async def ledger_load_trial(env, rng, word, strobe, delay, background, data):
     return write_cycle - read_cycle, words[0], loads, pattern
 
 
-@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
-async def ledger_data_write_meets_the_load(dut):
-    env = Env(dut)
-    rng = random.Random(41)
+async def start_with_restored_entry(env, account, instrument):
+    """Start the gate, restore LOAD_ENTRY into one ledger entry and return that entry's LEDGER_DATA words."""
     await env.start()
     env.outputs_ready()
-    account, instrument = 1, 3
     await env.write_ok(Reg.CONTROL, 1)
     await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
     for i, value in enumerate(LOAD_ENTRY):
         await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, value)
     await env.write_ok(Reg.LEDGER_WRITE, 0)
-    loaded = env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+    return env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def ledger_data_write_meets_the_load(dut):
+    env = Env(dut)
+    rng = random.Random(41)
+    account, instrument = 1, 3
+    loaded = await start_with_restored_entry(env, account, instrument)
 
     # Sweep the write across the load, one trial per offset from the read's BVALID
     trials = []
@@ -877,15 +882,8 @@ def sweep_row(trials):
 async def ledger_load_cycle_seen_by_reads(dut):
     env = Env(dut)
     rng = random.Random(42)
-    await env.start()
-    env.outputs_ready()
     account, instrument = 1, 3
-    await env.write_ok(Reg.CONTROL, 1)
-    await env.write_ok(Reg.LEDGER_KEY, account << 16 | instrument)
-    for i, value in enumerate(LOAD_ENTRY):
-        await env.write_ok(Reg.LEDGER_DATA0 + 4 * i, value)
-    await env.write_ok(Reg.LEDGER_WRITE, 0)
-    loaded = env.model.encode_ledger(env.model.ledger_entry(account, instrument))
+    loaded = await start_with_restored_entry(env, account, instrument)
     issues = []
     env.sample_hooks.append(
         lambda s: s.csr_read_issue is None or issues.append((env.cycle, s.csr_read_issue & ~3)))
