@@ -65,20 +65,20 @@ is one AND gate (``init_done``).
      - 824
      - none
    * - prg_ref
-     - 9,018
-     - 1,329
+     - 9,976
+     - 1,598
      - 10 fakeram7_256x32, 2 fakeregfile_128x64
    * - prg_check
      - 11,261
      - 1,090
      - none
    * - prg_oot
-     - 17,833
+     - 17,565
      - 2,468
      - 6 fakeregfile_128x64
    * - prg_ledger
-     - 10,622
-     - 790
+     - 8,875
+     - 795
      - 24 fakeregfile_128x64
    * - prg_rate
      - 8,018
@@ -109,9 +109,14 @@ Flow settings
   syn/cts_repair.tcl instead of the flow's own step, with a budget of 50%
   added buffers instead of 20%, because prg_csr needed more than 3,000 hold
   buffers and the flow's step stopped 4 ps short.
-- The macro placer of the flow places every unit's macros. At the default size
-  it ran for over half an hour on 480 macros without a result, so
-  syn/macro_grid.tcl places them in fixed rows at the bottom of the core. The
+- The macro placer of the flow places the macros of every unit but
+  prg_ledger. It packed prg_ledger's 24 tiles into one block, and clock tree
+  synthesis then put a leaf buffer for their clock pins inside it, further
+  from a legal site than detailed placement may move a cell. At the default
+  size it ran for over half an hour on 480 macros without a result. In both
+  cases syn/macro_grid.tcl places the macros in fixed rows at the bottom of
+  the core, in dictionary order of their names, with a channel of 40
+  standard-cell rows under every row of macros. The
   default build also skips the floorplan's timing repair, which works on
   wire-load estimates. There the ledger's address and strobe nets, each
   reaching 384 macros before buffering, missed by 4.5 ns, and the repair made

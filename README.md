@@ -133,32 +133,28 @@ figures of every unit in full.
 
 ## Known issues
 
-- `make pnr` passes for the small build laid out unit by unit. The small
-  build as a whole does not route in 23 GB (its detailed routing was stopped
-  at 24.0 GB), and 1.0 is not released while the default build misses timing
-  after placement (below).
-- `make pnr-cross` times the paths between units on the assembled unit
-  layouts, but prg_top's own nets have no layout and are timed with zero
-  wire, and the clock reaches every unit's tree at the same time. The
-  advance net from prg_egress to six units keeps only +55.1 ps of setup slack
-  there, and 20 fF more on it made the slack negative in a trial. The only
+- The default build misses setup after placement by 58.5 ps at the slow
+  corner (TNS -1,374 ps, 87 endpoints), measured before any setup repair,
+  because the flow repairs setup only from clock tree synthesis on and the
+  default build is not taken that far. Every failing path runs from
+  ``i_rej_tready`` through the gate's advance enable to the read address and
+  enable pins of the ledger's 384 register-file tiles. This is the second
+  attempt: the first missed by 4,068.7 ps on the ledger's read multiplexer,
+  which has since been rebuilt with a select flop per row of tiles.
+- The advance enable is the tightest path of the design. It starts at the
+  output treadys after 800 ps of input delay and reaches about 14,000 flops
+  and every RAM strobe within the cycle. Between the units of the small build
+  it keeps +55.1 ps with zero wire on prg_top's nets, and 20 fF more on it
+  made the slack negative in a trial. Registering the treadys, or replicating
+  the enable logic in every unit, would change the port timing of the
+  specification and has not been done.
+- `make pnr` lays out the small build unit by unit. The small build as a
+  whole does not route in 23 GB (its detailed routing was stopped at
+  24.0 GB). `make pnr-cross` times the paths between units on the assembled
+  unit layouts, but prg_top's own nets have no layout and are timed with zero
+  wire, and the clock reaches every unit's tree at the same time. The only
   figure with top-level wires is from the whole small build at global
-  routing (+119.4 ps setup, +27.2 ps hold), made before the register block
-  gained write strobes and word decoding.
-- Three unit layouts were not made from the final text of syn/config.mk and
-  syn/constraints.sdc. prg_check ran before timing repair after clock tree
-  synthesis moved to syn/cts_repair.tcl, with the flow's own repair, which
-  stayed within its buffer limit there. prg_csr and prg_oot were synthesized
-  with earlier versions of the constraint file, which differ from the final
-  one only in lines that match none of their ports.
-- The default build fails setup after placement by 4,068.7 ps at the slow
-  corner (TNS -11.75 us), on the path from the ledger's registered row select
-  through the read multiplexer of its 384 register-file tiles, which sit in
-  fixed rows across a 667 um die. The read path has not yet been
-  restructured (a row select and first multiplexer level registered next to
-  each group of tiles). Detailed placement then found no legal site for 386
-  of 337,072 cells, mostly resizer buffers among the macro rows, so
-  `make pnr-default-place` stops with an error before its own timing.
+  routing (+119.4 ps setup, +27.2 ps hold), made on an older tree.
 - Icarus does not run timing checks, so the gate-level runs with routed
   delays show a setup or hold violation only where it changes a value that
   the two tests compare. Between the units they have no wire delay, and
