@@ -288,13 +288,12 @@ The figure leaves out the following:
   lumped load, and its resistance is left out.
 - The clock port is ideal, so every unit's clock tree starts at the same
   time, as it would behind a top-level tree balanced to the unit pins. The
-  wire from each unit's clock pin to its tree roots is lumped as above, which
-  takes 13 to 16 ps from prg_ref's latency at the fast corner and leaves its
-  worst hold slack at +9.6 ps here against +13.2 ps in its own sign-off.
+  wire from each unit's clock pin to its tree roots is lumped as above, so
+  paths inside a unit can differ a little from its own sign-off. prg_oot's
+  worst hold slack at the fast corner is +14.7 ps here against +17.5 ps there.
 
 On the unit layouts of the results below, every path meets timing at both
-corners with a TNS of 0. 11,646 of the 14,018 endpoints are reached from
-another unit, 7,627 of them through the advance enable.
+corners with a TNS of 0. 11,653 endpoints are reached from another unit.
 
 .. list-table::
    :header-rows: 1
@@ -303,21 +302,23 @@ another unit, 7,627 of them through the advance enable.
      - Setup WNS, WC / BC (ps)
      - Hold WNS, WC / BC (ps)
    * - between units
-     - +55.1 / +600.1
+     - +246.4 / +594.6
      - +133.1 / +80.8
    * - whole gate
-     - +55.1 / +600.1
-     - +22.6 / +9.6
+     - +246.4 / +594.6
+     - +22.6 / +14.7
 
 The worst setup path runs from ``i_rej_tready`` through prg_egress's advance
-logic to a read address of the ledger's register files, with 163.1 ps of
-capture latency. The advance net leaves prg_egress from one BUFx2 and reaches
-six units, so a top-level layout is most likely to break this path. In a
-trial run with 10 and 20 fF added to that net its slack fell to +16.3 and
--26.1 ps. The worst path between registers of two units runs from prg_oot's
-report match through the ledger's saturation event to prg_csr (+338.0 ps). The
-tightest hold path between units takes ``i_order_tdata`` through prg_ingress
-into prg_egress's delay line (+80.8 ps at the fast corner).
+logic and prg_ingress to ``o_order_tready``. The advance enable also reaches
+the read address of the ledger's register files with +367.5 ps and the limit
+banks of prg_ref with +448.6 ps. On an earlier prg_ledger layout, with its
+tiles packed by the macro placer, that path kept only +55.1 ps, and a trial
+with 20 fF more on the advance net made it negative, so the enable is the path
+a top-level layout is most likely to break. The worst path between registers
+of two units runs from prg_oot's report match through the ledger's saturation
+event to prg_csr (+286.6 ps). The tightest hold path between units takes
+``i_order_tdata`` through prg_ingress into prg_egress's delay line (+80.8 ps at
+the fast corner).
 
 The clock latency of each unit runs from prg_top's clock port to the clock
 pins of its registers and macros.
@@ -332,17 +333,17 @@ pins of its registers and macros.
      - 132.0 to 137.2
      - 65.4 to 69.4
    * - prg_ref
-     - 169.3 to 214.7
-     - 94.8 to 138.5
+     - 139.3 to 199.6
+     - 83.4 to 134.9
    * - prg_check
      - 113.2 to 125.7
      - 60.2 to 71.6
    * - prg_oot
-     - 165.3 to 198.1
-     - 97.1 to 113.9
+     - 165.2 to 202.9
+     - 93.1 to 129.8
    * - prg_ledger
-     - 157.5 to 277.4
-     - 92.7 to 218.6
+     - 151.2 to 204.0
+     - 83.4 to 126.9
    * - prg_rate
      - 113.3 to 122.6
      - 59.4 to 68.0
@@ -353,7 +354,6 @@ pins of its registers and macros.
      - 139.3 to 151.1
      - 75.1 to 83.5
 
-The upper ends in prg_ref and prg_ledger are the clock pins of their macros.
 The run takes about 2 minutes and 1.4 GB of memory.
 
 Results
@@ -363,11 +363,11 @@ Sign-off layout
 ~~~~~~~~~~~~~~~
 
 All eight units are routed and pass every sign-off check at both corners:
-the worst setup slack is +146.6 ps at the slow corner and +407.8 ps at the
+the worst setup slack is +164.0 ps at the slow corner and +401.9 ps at the
 fast corner (prg_oot), the worst hold slack +20.0 ps (prg_ingress, slow) and
-+13.2 ps (prg_ref, fast), with no negative TNS, no router DRC violation and no
-unrouted net. Over the eight units there are 97,284 cells, 11,213 flops and 42
-macros on 71,928 um2 of core, at 92.4 mW (slow corner, default activity).
++17.5 ps (prg_oot, fast), with no negative TNS, no router DRC violation and no
+unrouted net. Over the eight units there are 97,263 cells, 11,487 flops and 42
+macros on 72,227 um2 of core, at 91.6 mW (slow corner, default activity).
 
 The figures below are from ``make pnr-report`` on the finished layouts, timed
 with the extracted parasitics at both corners. Cells count every standard cell
@@ -395,47 +395,47 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - 0
      - 0.615
    * - prg_ref
-     - +254.4 / +426.7
-     - +98.7 / +13.2
-     - 13,360
+     - +243.3 / +425.5
+     - +87.6 / +28.4
+     - 16,031
      - 12
-     - 20,913
-     - 26.8%
+     - 21,613
+     - 27.4%
      - 0
-     - 16.708
+     - 16.651
    * - prg_check
      - +239.9 / +421.3
      - +49.6 / +34.2
      - 12,191
      - 0
-     - 4,280
+     - 4,279
      - 37.5%
      - 0
      - 3.458
    * - prg_oot
-     - +146.6 / +407.8
-     - +102.5 / +21.9
-     - 18,628
+     - +164.0 / +401.9
+     - +100.6 / +17.5
+     - 18,624
      - 6
-     - 11,403
-     - 36.2%
+     - 11,333
+     - 36.4%
      - 0
-     - 14.447
+     - 14.473
    * - prg_ledger
-     - +180.4 / +725.9
-     - +103.0 / +50.8
-     - 16,798
+     - +279.8 / +730.8
+     - +102.9 / +49.1
+     - 14,110
      - 24
-     - 22,666
-     - 37.2%
+     - 22,333
+     - 36.8%
      - 0
-     - 51.771
+     - 50.959
    * - prg_rate
      - +771.6 / +1006.8
      - +33.4 / +27.8
      - 8,173
      - 0
-     - 3,082
+     - 3,081
      - 36.6%
      - 0
      - 2.426
@@ -444,7 +444,7 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - +31.4 / +29.8
      - 5,891
      - 0
-     - 2,621
+     - 2,620
      - 37.8%
      - 0
      - 1.170
@@ -458,20 +458,17 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - 0
      - 1.819
 
-The tightest setup paths are prg_oot's stage-7 report outputs (+146.6 ps at
-the slow corner), which start at the event slot and run through the report
-match. The unit layouts took 38 to 128 minutes each on an 8-core machine
-shared by up to five layouts at a time, with a peak of 2.0 to 9.3 GB per
-stage (prg_ledger in detailed routing). The machine ran out of memory twice
-with four or five layouts at once. prg_ledger, prg_ref and prg_rate were
-stopped by it in detailed routing and routed again from their global routes,
-so their run times count only the last detailed route. prg_check was laid out
-before timing repair after clock tree synthesis moved to syn/cts_repair.tcl,
-with the flow's own repair, which stayed within its buffer limit there.
-prg_csr and prg_oot were synthesized with earlier versions of the constraint
-file, which differ from the final one only in lines that match none of their
-ports. A stopped rerun overwrote their synthesis logs, so their run times
-leave synthesis out (marked + by the report).
+prg_ledger, prg_ref and prg_oot were laid out again after the read select of
+the RAM wrappers and the limit-bank copy changed, and prg_check and prg_csr
+after the last change to their constraints and timing repair. prg_ingress,
+prg_rate and prg_egress come from earlier runs with the same RTL, constraint
+file and repair script. Their configuration differed from the final one only
+in prg_ledger's macro placement, which does not apply to them. The unit
+layouts took 38 to 91 minutes each on an 8-core machine shared by up to four
+layouts and a CI run, with a peak of 2.0 to 8.1 GB per stage (prg_ledger in
+detailed routing). Memory allowed only two detailed routes at a time, so
+prg_ledger and prg_oot were stopped when they reached detailed routing and
+resumed from their global routes later. Their run times count each stage once.
 
 Earlier runs of the whole small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,12 +121,12 @@ jobs gave the same counts in 942 s.
 | CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 15.7 minutes (942 s) on the idle machine, 26.5 minutes (1,589 s) beside four layouts | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +599.9 ps after synthesis (on o_order_tready), hold +27.2 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,699 cells, 14,333 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
-| Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +146.6 ps (slow corner) and +407.8 ps (fast), worst hold +20.0 ps (slow) and +13.2 ps (fast), TNS 0 | `make pnr` |
+| Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
 | Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
-| Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +55.1 ps (slow corner) and +600.1 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
+| Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +246.4 ps (slow corner) and +594.6 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
 | Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
 | Gate-level reset check and smoke test with routed delays, 360 MHz | pass | pass at the slow and the fast corner with the routed delays of all eight units | `make gls-sdf-slow`, `make gls-sdf-fast` |
-| Setup slack after placement, default build | 0 ps or more | -4,068.7 ps after the resizer, TNS -11.75 us, on the ledger's read multiplexer (placement parasitics, ideal clock, the flow's resizer report); detailed placement then failed | `make pnr-default-place` |
+| Setup slack after placement, default build | 0 ps or more | -58.5 ps after detailed placement, TNS -1,374 ps on 87 endpoints, from i_rej_tready through the advance enable to the ledger's read addresses (placement parasitics, ideal clock, before setup repair) | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
 figures of every unit in full.
