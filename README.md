@@ -144,10 +144,10 @@ figures of every unit in full.
 - The advance enable is the tightest path of the design. It starts at the
   output treadys after 800 ps of input delay and reaches about 14,000 flops
   and every RAM strobe within the cycle. Between the units of the small build
-  it keeps +55.1 ps with zero wire on prg_top's nets, and 20 fF more on it
-  made the slack negative in a trial. Registering the treadys, or replicating
-  the enable logic in every unit, would change the port timing of the
-  specification and has not been done.
+  its worst path keeps +246.4 ps with zero wire on prg_top's nets, but on an
+  earlier ledger layout it kept only +55.1 ps, and 20 fF more made that
+  negative. Registering the treadys would change the timing seen at the
+  ports, and has not been done.
 - `make pnr` lays out the small build unit by unit. The small build as a
   whole does not route in 23 GB (its detailed routing was stopped at
   24.0 GB). `make pnr-cross` times the paths between units on the assembled
