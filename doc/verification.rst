@@ -118,21 +118,20 @@ discarded. A gate-level run (PRG_GATE_LEVEL=1) has no internal signals, so the
 monitor is not started there and the environment logs one line saying that the
 compare is off.
 
-In the CI run recorded in the README, dv/run.py passed all 78 test runs over
-the six parameter sets, with 74,735 commits compared. The table gives the
-commits compared on the small and default sets, summed over each module's
-tests. Each commit is one ledger, one open-order and one bucket compare, so the
-compare counts are equal. The ledger and open-order write columns count the
-compares in which a write was expected and seen, and the bucket column counts
-the passing orders. On these two sets 1,109 bucket writes fell in a cycle that
-was not a ready cycle. The four other sets added 13,373 compares with 3,366
-bucket writes. test_corners, test_stateful and test_reset run on the small set
-only.
+In the CI run recorded in the README, dv/run.py passed all 80 test runs over
+the six parameter sets. The model committed 79,984 events, and 79,980 of them
+were compared. The other 4 had their write cycle in a reset of test_reset (2 on
+small and 2 on corner_a) and were discarded. The table gives the compares on
+the small and default sets, summed over each module's tests, and the sum of
+the four other sets. Each compared commit is one ledger, one open-order and one
+bucket compare, so the compare counts are equal. The ledger and open-order
+write columns count the compares in which a write was expected and seen, and
+the bucket column counts the passing orders. On small and default 1,136 bucket
+writes fell in a cycle that was not a ready cycle, and on the other sets 441.
+test_corners, test_stateful and test_reset have no run on the default set.
 
-A later ``make test`` with the end compare in place passed the same 78 runs
-with the same 74,735 commits. It made 78 bucket compares at test end, one per
-test, and every one found the gate drained and no bucket write in the last
-cycle.
+The same run made 80 bucket compares at test end, one per test. Every one
+found the gate drained and no bucket write in the last cycle.
 
 .. list-table::
    :header-rows: 1
@@ -151,31 +150,31 @@ cycle.
      - 186
    * - test_random
      - default
-     - 11977
-     - 5010
-     - 5715
-     - 1987
+     - 11988
+     - 5004
+     - 5712
+     - 1974
    * - test_random
      - small
-     - 11717
-     - 5243
-     - 6038
-     - 2097
+     - 12041
+     - 5281
+     - 6064
+     - 2110
    * - test_registers
      - default
-     - 15168
+     - 17628
      - 1316
      - 1378
      - 1078
    * - test_registers
      - small
-     - 14592
+     - 17052
      - 742
      - 805
      - 505
    * - test_reset
      - small
-     - 198
+     - 196
      - 98
      - 103
      - 77
@@ -221,6 +220,12 @@ cycle.
      - 2257
      - 2573
      - 1076
+   * - all modules
+     - corner_a, corner_b, mid and max
+     - 13365
+     - 6828
+     - 7710
+     - 3328
 
 Assertions
 ~~~~~~~~~~
@@ -819,8 +824,8 @@ killing top-level test.
      - 0
      - 0
    * - prg_ref
-     - 8
-     - 8
+     - 7
+     - 7
      - 0
      - 0
      - 0
@@ -867,17 +872,18 @@ killing top-level test.
      - 0
      - 0
    * - All
-     - 60
      - 59
+     - 58
      - 1
      - 0
      - 1
 
-Of the 59 kills, 44 come from the model or a test check, 12 from an
-assertion and 3 from the testbench's cycle watchdog. 30 rows name
-test_random.random_mixed_traffic, 12 test_smoke.smoke and 18 a unit test. Every
-second-draw row of prg_oot and prg_ledger except M41 is also killed by a
-top-level test, although those tests compare table state only at quiet points.
+In the CI run recorded in the README, 43 of the 58 kills came from the model or
+a test check, 12 from an assertion and 3 from the testbench's cycle watchdog.
+30 rows name test_random.random_mixed_traffic, 11 test_smoke.smoke and 18 a
+unit test. Every second-draw row of prg_oot and prg_ledger except M41 is also
+killed by a top-level test, although those tests compare table state only at
+quiet points.
 
 M41 sets the reset value of the open-order forwarding match register to all
 ones. It is counted as survived and waived, because no sequence at the ports
@@ -887,7 +893,8 @@ three advances before an event can reach stage 7. eqy was not tried on it,
 because the difference is masked by the empty event pipeline in prg_ingress and
 not inside prg_oot.
 
-The last run of all 60 rows, eight at a time on a shared machine, took 1033 s.
+In the same CI run all 59 rows took 1194 s, two at a time beside two to three
+layouts.
 
 Formal proofs
 -------------
@@ -993,7 +1000,7 @@ Running and results
      - the merge and the check below on the data that ``make test`` left,
        then the interaction bins
    * - ``make mutants``
-     - the 60 mutants, eight at a time unless MUTANT_JOBS says otherwise
+     - the 59 mutants, eight at a time unless MUTANT_JOBS says otherwise
 
 A failure in either runner fails ``make test``. dv/run.py takes ``--only``
 with module or module.test names and ``--sets`` with parameter set names,
@@ -1010,8 +1017,8 @@ their initialisation sweeps take longest. Every simulation has a work folder
 and a coverage file of its own. The unit runner prints each build and test log
 whole when it ends, and both tables keep the order of the plan.
 
-The CI run recorded in the README gave these results, except ``make test-macros``,
-which is not part of CI and was not rerun.
+The CI run recorded in the README gave these results. ``make test-macros`` is
+not part of CI and was not run with it.
 
 .. list-table::
    :header-rows: 1
@@ -1019,15 +1026,15 @@ which is not part of CI and was not rerun.
    * - Run
      - Result
    * - ``make test``, top level
-     - model self-tests and 78 test runs over the six sets pass
+     - model self-tests and 80 test runs over the six sets pass
    * - ``make test``, unit benches
-     - 14 of 14 pass
+     - 18 of 18 pass
    * - ``make coverage``
      - 10 of 10 checks pass (six line and branch checks, four interaction groups)
-   * - ``make test-macros``
-     - 2 of 2 pass
+   * - ``make formal``
+     - 15 of 15 proof tasks and 6 of 6 Verilator runs pass
    * - ``make mutants``
-     - 59 of 60 killed and one waived, in 1046 s four at a time
+     - 58 of 59 killed and one waived, in 1194 s two at a time
 
 dv/run.py measured these targets in the same run.
 
@@ -1039,13 +1046,13 @@ dv/run.py measured these targets in the same run.
      - Measured
    * - latency in ready cycles
      - 12
-     - 12 for all 12025 passed and 25407 rejected orders
+     - 12 for all 11987 passed and 27180 rejected orders
    * - sustained order rate, small, default and max
      - 0.25 per cycle
      - 1500 orders in 6002 cycles on each, with 0.25 reports per cycle
    * - order tready low with both outputs ready
      - never
-     - 0 of 340205 cycles
+     - 0 of 352863 cycles
 
 Test counts and CI time
 -----------------------
@@ -1070,62 +1077,43 @@ test that left no result count as failed. Unit tests are listed as
 and then runs lint, elab, test, coverage, the formal pieces and mutants in turn.
 Its output ends with one closing line that sums all of them. Lint and elab
 count as one check each, and each formal piece (one proof task or one
-Verilator run of a harness) counts as one, with FORMAL_JOBS (four) pieces
-running at a time. A target that prints no count, or exits non-zero without a
-counted failure, adds one failure, and so do a failed install and a missing
-tool. The script exits non-zero when anything failed. Logs of each target are
-kept in build/ci.
+Verilator run of a harness) counts as one, with FORMAL_JOBS pieces (four by
+default) running at a time. A target that prints no count, or exits non-zero
+without a counted failure, adds one failure, and so do a failed install and a
+missing tool. The script exits non-zero when anything failed. Logs of each
+target are kept in build/ci.
 
-CI aims at half an hour and must stay under an hour. We ran .ci/run twice on
-a clone with no build outputs and an empty HOME, on an 8-core machine shared
-with layout runs and other builds. The first run used the earlier scripts,
-which ran one simulation at a time, two formal pieces and four mutants, and
-took 33 minutes. Its load was not recorded. The second run used the parallel
-runners with four formal pieces and eight mutants. It took 35 minutes while
-the load average stayed between 12 and 20 (about 3.2 cores of the machine on
-average went to the run). Both ended with 184 passed, 0 failed. CI has not yet
-been timed on an idle machine.
+CI aims at half an hour and must stay under an hour. The run recorded in the
+README was made on a clone of the tree with no build outputs and an empty
+HOME, with TEST_JOBS=2, FORMAL_JOBS=2 and MUTANT_JOBS=2, on an 8-core machine
+that was running two to three layouts at the same time. It ended with
+``191 passed, 0 failed`` in 1845 s (30.8 minutes). The times in the table are
+those that .ci/run printed for each target.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Checks
-     - First run
-     - Second run
+     - Time
    * - lint
      - 1
-     - 27 s
-     - 16 s
+     - 12 s
    * - elab
      - 1
-     - 4 s
-     - 2 s
+     - 1 s
    * - test
-     - 91 (14 unit, 77 top level)
-     - 948 s
-     - 616 s
+     - 99 (18 unit, 81 top level)
+     - 422 s
    * - coverage
      - 10 (6 line and branch checks, 4 interaction groups)
      - 1 s
-     - 2 s
    * - formal
      - 21 (15 proof tasks, 6 Verilator runs)
-     - 228 s
-     - 429 s
+     - 215 s
    * - mutants
-     - 60
-     - 757 s
-     - 1033 s
-
-A fairer comparison is ``make test`` alone, run one version after the other
-on the same machine. One simulation at a time it took 18 minutes (with
-``make coverage``, load average 12 to 17), and with eight jobs 7 minutes (load
-average 18 to 23). Both left the same merged coverage data, point for point,
-and the same measured targets.
-
-An earlier run under heavier load reached the 300 s time-out of one ingress
-proof, which counted as failed. The time-outs were raised for that reason.
+     - 59
+     - 1194 s
 
 Coverage
 --------
@@ -1146,14 +1134,17 @@ Code that synthesis does not compile is excluded by rule: the assertion
 sections under ``ifndef SYNTHESIS`` and the simulation side of ``ifdef
 SYNTHESIS`` in the RAM wrappers. Other exclusions are listed in
 dv/coverage/exclusions.txt as file, source line and reason, and an entry
-without a reason or whose line no longer exists fails the check. The list is
-empty at present. The target fails when either total is below 90%, when a
-runner left no data or data older than an RTL file, or when the merge fails.
-Without ``--no-run``, check.py runs both runners itself first. Annotated sources are written
-to the build folder.
+without a reason or whose line no longer exists fails the check. The list
+holds two lines of prg_top.sv, the parameter range function, which is
+evaluated only during elaboration. The target fails when either total is below
+90%, when a runner left no data or data older than an RTL file, or when the
+merge fails. Without ``--no-run``, check.py runs both runners itself first.
+Annotated sources are written to the build folder.
 
-The figures below come from the CI run above, over the six sets and both
-unit configurations, 39 data files in all.
+The figures below come from the CI run recorded in the README, over the six
+sets and the four unit configurations (small and large for the open-order and
+ledger benches, the macro and flop builds for the RAM bench), 43 data files in
+all.
 
 .. list-table::
    :header-rows: 1
@@ -1188,26 +1179,28 @@ unit configurations, 39 data files in all.
    * - prg_ram_1rw.sv
      - 6 of 6
      - 4 of 4
+   * - prg_ram_read_select.sv
+     - 12 of 12
+     - 2 of 2
    * - prg_rate.sv
      - 59 of 59
      - 19 of 19
    * - prg_ref.sv
-     - 131 of 131
-     - 65 of 65
-   * - prg_top.sv
-     - 0 of 2
-     - none
+     - 143 of 143
+     - 67 of 67
    * - total
-     - 1177 of 1179 (99.8%)
-     - 449 of 449 (100.0%)
+     - 1201 of 1201 (100.0%)
+     - 453 of 453 (100.0%)
 
-prg_pkg.sv contains no coverage points. The two lines of prg_top.sv are not
-reached by any test and have no exclusion yet. The macro side of the
-RAM wrappers is not compiled in these runs, and the models in rtl/asap7 are
-not counted, so they have no figure.
+prg_pkg.sv contains no coverage points, and prg_top.sv has none left after its
+two excluded lines. Of the runs counted here, only the macro build of the RAM
+unit bench compiles the macro side of the RAM wrappers, and its data is merged
+with the rest. The tile instances and wiring of that side carry no coverage
+points, so its counted logic is the row select in prg_ram_read_select.sv. The
+macro models in rtl/asap7 are not counted.
 
 Note that line coverage says little here. The smoke test alone on the small
-set reaches 90.9% of the lines and 76.8% of the branch arms, because most
+set reaches 89.9% of the lines and 76.6% of the branch arms, because most
 blocks of a pipeline run in each cycle. The cover points above carry the
 weight, and branch coverage is the figure to watch. Coverage is also counted
 from time zero, so a combinational arm taken on random initial state during
@@ -1345,10 +1338,11 @@ The checker fails if one of them is hit.
 Results
 ~~~~~~~
 
-``make coverage`` over the five default sets merged 11 results files (test_random
-on all five sets, test_stateful on small and on the three corner sets, and
-test_review on small and default) and found every reachable bin hit at least
-12 times, so all four groups passed the minimum of 10.
+In the CI run recorded in the README, ``make coverage`` merged 11 results files
+over the five default sets (test_random on all five sets, test_stateful on
+small and on the three corner sets, and test_review on small and default). It
+found every reachable bin hit at least 11 times, so all four groups passed the
+minimum of 10.
 
 .. list-table::
    :header-rows: 1
@@ -1362,27 +1356,26 @@ test_review on small and default) and found every reachable bin hit at least
      - 512
      - 368
      - 368
-     - 13
+     - 15
    * - set pairs
      - 512
      - 488
      - 488
-     - 12
+     - 11
    * - reject stream
      - 42
      - 42
      - 42
-     - 12
+     - 11
    * - corner cases
      - 22
      - 21
      - 21
      - 12
 
-Three bins had the fewest hits, 12 each: commit_mid_burst edge, reject
-LONG_LIMIT stalled and set order_reject>fill d4 stall. An earlier run of the
-same modules without the pair phase of test_random left 112 reachable bins
-below 10 hits, and the fewest (ledger and set reject>fill d1 flow) had 1.
+Two bins had the fewest hits, 11 each: reject LONG_LIMIT stalled and set
+order_reject>fill d4 stall. Two more had 12 (commit_mid_burst edge and set
+order_reject>ack d4 stall).
 
 What is not checked
 -------------------

@@ -100,25 +100,24 @@ OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
 ## Measured results
 
 The figures below come from runs on this tree. Test figures are from one
-`.ci/run` on a clean clone with an empty HOME, on an 8-core machine that was
-also running four layouts, with TEST_JOBS=4 and MUTANT_JOBS=4 set to spare
-memory for them. A second `.ci/run` on the idle machine with the default eight
-jobs gave the same counts in 942 s.
+`.ci/run` on a clean clone with an empty HOME, with TEST_JOBS=2,
+FORMAL_JOBS=2 and MUTANT_JOBS=2, on an 8-core machine that was also running
+two to three layouts.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, passed orders | exactly 12 ready cycles | 12 for every order (12,025 orders) | `make test` |
-| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (25,407 orders) | `make test` |
+| Latency, passed orders | exactly 12 ready cycles | 12 for every order (11,987 orders) | `make test` |
+| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (27,180 orders) | `make test` |
 | Sustained order rate, reports at one per four cycles | one order per four cycles | 0.250 orders per cycle (1,500 orders in 6,002 cycles) on the small, default and largest builds | `make test` |
-| Order tready low while both outputs are ready | never | 0 of 340,205 cycles | `make test` |
-| Ledger, open-order and bucket state after every event | equal to the model's | 74,735 commits compared, every ledger, open-order and bucket write equal, in every top-level test on all six sets | `make test` |
-| Top-level and unit tests | all pass | 93 passed, 0 failed (79 in the top-level runner over six parameter sets, model self-tests included, and 14 unit runs) | `make test` |
-| RTL line coverage | 90% | 100.0% (1177 of 1177) | `make coverage` |
-| RTL branch coverage | 90% | 100.0% (449 of 449) | `make coverage` |
-| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 12 times, 169 listed as unreachable with their reasons | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
-| Mutants | every row killed, at most two waived | 59 of 60 killed by their named test, one waived (M41, not observable at the ports); 60 passed, 0 failed | `make mutants` |
-| CI run | aim 30 minutes, limit 60 | 186 passed, 0 failed in 15.7 minutes (942 s) on the idle machine, 26.5 minutes (1,589 s) beside four layouts | `.ci/run` |
+| Order tready low while both outputs are ready | never | 0 of 352,863 cycles | `make test` |
+| Ledger, open-order and bucket state after every event | equal to the model's | 79,980 commits compared, every ledger, open-order and bucket write equal, in every top-level test on all six sets (4 more commits fell into a reset and were not compared) | `make test` |
+| Top-level and unit tests | all pass | 99 passed, 0 failed (81 in the top-level runner over six parameter sets, model self-tests included, and 18 unit runs) | `make test` |
+| RTL line coverage | 90% | 100.0% (1201 of 1201, two elaboration-only lines excluded) | `make coverage` |
+| RTL branch coverage | 90% | 100.0% (453 of 453) | `make coverage` |
+| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
+| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 1,194 s | `make mutants` |
+| CI run | aim 30 minutes, limit 60 | 191 passed, 0 failed in 30.8 minutes (1,845 s) beside two to three layouts | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +599.9 ps after synthesis (on o_order_tready), hold +27.2 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,699 cells, 14,333 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
