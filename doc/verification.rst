@@ -1018,7 +1018,7 @@ and a coverage file of its own. The unit runner prints each build and test log
 whole when it ends, and both tables keep the order of the plan.
 
 The CI run recorded in the README gave these results. ``make test-macros`` is
-not part of CI and was not run with it.
+not part of CI. It was run on its own on the same RTL and passed (2 of 2).
 
 .. list-table::
    :header-rows: 1

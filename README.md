@@ -82,7 +82,7 @@ make lint elab test coverage formal mutants
 | `make test` | unit testbenches (dv/unit) and top-level cocotb tests (dv/tests) on six parameter sets, with coverage collected |
 | `make coverage` | line and branch coverage from the data `make test` left, 90% required, and the interaction bins |
 | `make formal` | SymbiYosys proofs at small sizes, and the same properties in Verilator |
-| `make mutants` | 60 deliberate one-line RTL faults in two draws, each run against its test on a copy |
+| `make mutants` | 59 deliberate one-line RTL faults in two draws, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
 | `make pnr` | place and route of the small build (4, 256, 512) unit by unit, and the sign-off checks of every unit |
@@ -115,7 +115,7 @@ two to three layouts.
 | RTL line coverage | 90% | 100.0% (1201 of 1201, two elaboration-only lines excluded) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (453 of 453) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 1,194 s | `make mutants` |
 | CI run | aim 30 minutes, limit 60 | 191 passed, 0 failed in 30.8 minutes (1,845 s) beside two to three layouts | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +599.9 ps after synthesis (on o_order_tready), hold +27.2 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
