@@ -551,15 +551,15 @@ the units of the small build (see Timing between units).
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` passed on the routed netlists of all eight units: the reset
-check and the smoke test (7.1 us simulated, 85 s). In the reset check the
-ready and valid outputs and 41 control nets between the units are known in
-every cycle after reset. Earlier runs with every unit synthesized, and with
+``make gls`` passed on the routed netlists of all eight units of the results
+above: the reset check and the smoke test (7.1 us simulated, 62 s). In the
+reset check the ready and valid outputs and 41 control nets between the units
+are known in every cycle after reset. Earlier runs with every unit synthesized, and with
 some units taken after global routing, passed as well.
 
 With the routed delays of all eight units, both tests pass at both corners
-with the clock at 2,777 ps, and every order of the smoke test leaves exactly
-12 cycles after its first beat, as it does without delays.
+with the clock at 2,777 ps, and each of the smoke test's 14 orders leaves
+exactly 12 ready cycles after its first beat, as it does without delays.
 
 .. list-table::
    :header-rows: 1
@@ -569,13 +569,17 @@ with the clock at 2,777 ps, and every order of the smoke test leaves exactly
      - Smoke test
      - Wall time
    * - slow (WC)
-     - pass
-     - pass, 4.9 us simulated
-     - 20.0 min, 14.0 of them until the reset check ends
+     - pass, 563 s
+     - pass, 4.9 us simulated, 191 s
+     - 12.6 min
    * - fast (BC)
-     - pass
-     - pass, 4.9 us simulated
-     - 20.5 min, 13.6 of them until the reset check ends
+     - pass, 570 s
+     - pass, 4.9 us simulated, 226 s
+     - 13.3 min
+
+The reset check's time is mostly annotation. These are the runs on the final
+unit layouts. The runs described below were made on earlier layouts of
+prg_ledger, prg_ref, prg_oot, prg_check and prg_csr.
 
 Each run needs 2.0 GB. To check the annotation we compared one flop in
 prg_ingress (``_4277_``) at the slow corner: its clock arrives 150 ps after the
