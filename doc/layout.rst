@@ -42,7 +42,7 @@ whole, and taken through placement.
 
 These targets take hours and are not part of CI. ``make -j2 pnr`` lays out
 two units at a time, which fits in 23 GB, because detailed routing of
-prg_ledger and prg_oot takes up to 9.3 and 7.4 GB. ``make pnr-report`` repeats
+prg_ledger and prg_oot takes up to 8.1 and 7.2 GB. ``make pnr-report`` repeats
 the sign-off checks on finished layouts, and ``make pnr-cross`` repeats the
 timing between units.
 
