@@ -508,45 +508,55 @@ Two changes followed. Every row of tiles now has its own select flop and the
 rows meet in an AND-OR tree (see the design notes), and the macro grid keeps
 a channel of 40 standard-cell rows under every row of macros and places the
 tiles in dictionary order, so that the rows of one select group sit side by
-side. The second run, on the tree just before the limit-bank copy gained its
-data register, gave these figures:
+side. This second attempt was placed twice, first on the tree just before
+the limit-bank copy gained its data register and then on the final tree.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - First run
-     - Second run
+     - First attempt
+     - Second, before the copy register
+     - Second, final tree
    * - Cells after synthesis
      - 139,832
      - 106,331
+     - 107,699
    * - Setup WNS after the resizer (ps)
      - -4,068.7
      - -42.2
+     - -19.7
    * - Setup TNS after the resizer (ps)
      - -11,752,200
      - -107.7
+     - -35.5
    * - Detailed placement
      - failed, 386 cells without a site
      - legal, 190,802 cells and 480 macros
+     - legal, 194,401 cells and 480 macros
    * - Setup WNS after detailed placement (ps)
      - not reached
      - -58.5 (TNS -1,374.2, 87 endpoints)
+     - -7.1 (TNS -11.3, 2 endpoints)
 
-The core is 433,804 um2 and the macro grid fills it up to 494 um of its 663
-um height. The run took 2 hours 36 minutes, with a peak of 4.5 GB in global
-placement.
+On the final tree the core is 434,444 um2 and the macro grid fills it up to
+494 um of its 663 um height. The run took just under two hours, with a peak
+of 4.5 GB in global placement.
 
-Every failing endpoint of the second run is a read address or enable pin of
-a ledger tile, and every failing path starts at ``i_rej_tready``. The output
-treadys set the advance enable of the whole gate, and in the ledger the
-advance decides whether the read port takes the pipeline's key or a debug
-read's, so the enable reaches all 384 tiles within the cycle after 800 ps of
-input delay. The resizer built that address tree from chains of BUFx2 cells of
-about 125 ps each. Setup repair, which the flow runs only from clock tree
-synthesis on, would upsize them, but the default build is not taken that far,
-so the miss stands as measured. The same enable has the least slack between
-the units of the small build (see Timing between units).
+The two failing endpoints of the final tree are bits of the register block's
+read data register (``u_csr.o_csr_rdata``), reached from ``i_csr_araddr``
+after its 800 ps of input delay through the register decode and the read
+multiplexer. On the earlier tree every failing path instead started at
+``i_rej_tready`` and ended at a read address or enable pin of a ledger tile.
+The output treadys set the advance enable of the whole gate, and in the
+ledger the advance decides whether the read port takes the pipeline's key or
+a debug read's, so the enable reaches all 384 tiles within the cycle. The
+resizer built that address tree from chains of BUFx2 cells of about 125 ps
+each, and the two runs differ mainly in where placement put them. Setup
+repair, which the flow runs only from clock tree synthesis on, would upsize
+such chains, but the default build is not taken that far, so the miss stands
+as measured. The advance enable also has the least slack between the units
+of the small build (see Timing between units).
 
 Gate-level test
 ~~~~~~~~~~~~~~~

@@ -6,8 +6,8 @@ The first release, with the ID register at 0x50524710. Layout sign-off
 (`make pnr`, the small build unit by unit) passes at both corners, and the
 gate-level tests pass on the routed netlists with and without routed delays.
 The default build is synthesized and timed (`make synth`) and taken through
-placement, where it misses setup by a few tens of picoseconds on the advance
-enable before the flow's setup repair (see the README's known issues).
+placement, where it misses setup by 7.1 ps before the flow's setup repair
+(see the README's known issues).
 
 - Order path from ingress to egress with exactly 12 ready cycles for every
   order, pass or reject, and independent backpressure on the two outputs.
