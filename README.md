@@ -136,7 +136,7 @@ figures of every unit in full.
   corner (TNS -11.3 ps, 2 endpoints), measured before any setup repair,
   because the flow repairs setup only from clock tree synthesis on and the
   default build is not taken that far. Both failing paths run from
-  ``i_csr_araddr`` through the register decode and read multiplexer to the
+  `i_csr_araddr` through the register decode and read multiplexer to the
   read data register. This is the second attempt: the first missed by
   4,068.7 ps on the ledger's read multiplexer, which has since been rebuilt
   with a select flop per row of tiles. The same attempt placed on the tree
