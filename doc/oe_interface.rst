@@ -1,0 +1,861 @@
+Order-entry TCP engine interface specification
+==============================================
+
+The order-entry TCP engine (``prg_oe_top``) carries order messages from the
+strategy to exchange gateways over TCP connections that software has already
+opened, and hands each connection's received byte stream back to the session
+layer. One message is sent as one TCP segment. A message can be marked
+speculative, in which case its frame may start before a verdict on the message
+is known. The verdict arrives later on its own port. A passed message's frame
+ends normally, and a cancelled message's frame ends with the MAC's abort mark,
+so the MAC corrupts the FCS and the exchange never sees the order. A cancelled
+message takes no sequence space.
+
+The engine is usable alone. It has one clock (``i_clk``, 360 MHz target) and
+one synchronous active-low reset (``i_rst_n``). This document states what is
+seen at the ports and registers, and it is what the reference model and the
+tests are written from.
+
+The engine handles established connections only. Software performs the
+three-way handshake through the host streams, writes the connection's
+addresses, ports, sequence numbers and windows into the registers, and issues
+OPEN. Window scaling is supported. TCP options, timestamps and SACK are not,
+so software must not negotiate timestamps or SACK. There is no congestion
+window, so sending is bounded only by the peer's advertised window.
+
+This version builds the main path: message input, speculative transmit with
+verdicts, frames, pure ACKs, host frames, receive and delivery of in-order
+data, ACK processing and the peer's window. The section "Not in this version"
+lists what the next version adds.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - CONNECTIONS
+     - 8
+     - 4 to 32, a power of two
+     - connections in the table
+   * - SEND_BUFFER
+     - 4096
+     - 2048 to 16384, a power of two
+     - send-buffer bytes per connection
+
+Elaboration stops with a message on any other value. Fixed sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - DESCRIPTORS
+     - 64
+     - messages held per connection, sent or not, until acknowledged
+   * - VERDICTS
+     - 32
+     - speculative messages awaiting a verdict or their end, engine-wide
+   * - Message length
+     - 1 to 256 bytes
+     - one message per segment, never split or merged
+   * - App FIFO
+     - 256 words of 16 bytes, 32 segments
+     - payload of received segments awaiting delivery
+   * - Host receive FIFO
+     - 128 words
+     - frames for the host
+   * - Host transmit buffer
+     - 128 words
+     - one host frame of up to 1,514 bytes is buffered whole before it is sent
+
+Ports
+-----
+
+Every stream is AXI4-Stream with 128-bit ``tdata``. Byte ``k`` of a beat is
+``tdata[8k+7:8k]``, and byte 0 of a frame or message is byte 0 of its first
+beat. Multi-byte header fields are big-endian on the wire, as TCP/IP defines.
+A transfer happens in a cycle in which valid and ready are both high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``i_msg_tvalid``, ``o_msg_tready``, ``i_msg_tdata``, ``i_msg_tlast``
+     - in/out/in/in
+     - 1/1/128/1
+     - message input
+   * - ``i_msg_tkeep``
+     - in
+     - 16
+     - ignored; the length in ``tuser`` decides the bytes of the last beat
+   * - ``i_msg_tuser``
+     - in
+     - 16
+     - on the first beat of a message: [8:0] length in bytes, [13:9]
+       connection, [14] speculative, [15] ignored; ignored on other beats
+   * - ``i_verdict_valid``, ``o_verdict_ready``, ``i_verdict_pass``
+     - in/out/in
+     - 1/1/1
+     - one verdict per speculative message: 1 pass, 0 cancel
+   * - ``o_conn_ready``
+     - out
+     - CONNECTIONS
+     - bit c: connection c is established and has room for a 256-byte message
+   * - ``o_app_tvalid``, ``i_app_tready``, ``o_app_tdata``, ``o_app_tkeep``, ``o_app_tlast``
+     - out/in/out/out/out
+     - 1/1/128/16/1
+     - received in-order payload, one packet per delivered segment
+   * - ``o_app_tuser``
+     - out
+     - 8
+     - [4:0] connection, on every beat; [7:5] zero
+   * - ``o_mac_tx_tvalid``, ``i_mac_tx_tready``, ``o_mac_tx_tdata``, ``o_mac_tx_tkeep``, ``o_mac_tx_tlast``
+     - out/in/out/out/out
+     - 1/1/128/16/1
+     - frames to the MAC, without FCS and without padding
+   * - ``o_mac_tx_tuser``
+     - out
+     - 1
+     - on the last beat: abort mark; zero on other beats
+   * - ``i_mac_rx_tvalid``, ``i_mac_rx_tdata``, ``i_mac_rx_tkeep``, ``i_mac_rx_tlast``
+     - in
+     - 1/128/16/1
+     - frames from the MAC, FCS removed, no ready
+   * - ``i_mac_rx_tuser``
+     - in
+     - 1
+     - on the last beat: the FCS was bad
+   * - ``i_host_tx_tvalid``, ``o_host_tx_tready``, ``i_host_tx_tdata``, ``i_host_tx_tkeep``, ``i_host_tx_tlast``
+     - in/out/in/in/in
+     - 1/1/128/16/1
+     - raw frames from software, sent as they are
+   * - ``o_host_rx_tvalid``, ``i_host_rx_tready``, ``o_host_rx_tdata``, ``o_host_rx_tkeep``, ``o_host_rx_tlast``
+     - out/in/out/out/out
+     - 1/1/128/16/1
+     - received frames that the engine does not consume, whole
+   * - ``i_csr_*``, ``o_csr_*``
+     - 
+     - 
+     - AXI4-Lite slave, 12-bit address, 32-bit data, with ``wstrb``
+   * - ``o_irq``
+     - out
+     - 1
+     - level, high while any enabled interrupt status bit is set
+
+Every ``tkeep`` that the engine drives has its ones contiguous from byte 0 and
+is all ones on every beat but the last of a packet. On ``i_mac_rx_tkeep`` and
+``i_host_tx_tkeep`` the engine relies on the same form.
+
+Timing model
+------------
+
+Cycles are counted from the cycle in which a message's first beat is
+transferred, which is cycle 0. A message of L bytes has n = ceil(L / 16)
+beats, and its frame has fb = ceil((54 + L) / 16) beats. A value written by an
+event in cycle t is seen by every rule from cycle t + 1.
+
+* The MAC transmit stream never has a gap inside a frame. Once a frame's first
+  beat is valid, ``o_mac_tx_tvalid`` stays high until its last beat is
+  transferred.
+* While a stream's output is valid and not ready, its data, ``tkeep``,
+  ``tlast`` and ``tuser`` do not change.
+* The MAC receive input may carry a beat in every cycle, and the engine takes
+  every beat.
+
+The latencies that the tests measure are stated as targets. On an idle engine
+(no frame on the MAC stream, no other message queued, MAC ready every cycle)
+a message's frame starts as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - First frame beat valid in cycle
+   * - not speculative
+     - max(4, n)
+   * - speculative
+     - max(4, n, VERDICT_LATENCY + 2 - fb)
+
+So a 64-byte message (n = 4, fb = 8) starts in cycle 4, and a speculative one
+with VERDICT_LATENCY 12 in cycle 6. The frame of a message never starts
+earlier than these cycles, whatever else is happening, because the TCP
+checksum in frame beat 3 needs the whole payload and because the last beat of
+a speculative frame must not be offered before its verdict can be known.
+
+With the MAC ready every cycle and frames eligible, the MAC stream carries a
+frame's first beat in the cycle after the previous frame's last beat. The
+message input takes one beat per cycle while the connection has room. The
+receive path takes one beat per cycle indefinitely. A delivered segment's
+first payload beat is valid on the app stream at most 4 cycles after the
+frame's last beat on the MAC receive input, when the app stream is ready and
+nothing is queued ahead of it.
+
+Message input
+-------------
+
+A message is 1 to 256 bytes. Its first beat carries ``tuser``; its bytes fill
+the beats in order from byte 0, and in the last beat only the first
+``L - 16 (n - 1)`` bytes are payload. The other bytes of the last beat and
+``tkeep`` are ignored. The beats of a message must be transferred in
+consecutive cycles once the first beat is transferred, and ``o_msg_tready``
+stays high from a first beat up to that message's expected last beat.
+
+``o_msg_tready`` is low while the verdict queue is full (VERDICTS
+speculative messages held) and in reset. Otherwise it is high. It does not
+depend on the connection or the flags of the waiting beat.
+
+At its first beat a message is checked, and if it fails it is dropped whole:
+no byte of it is ever sent. The checks, in order of priority, and their
+counters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Counter
+   * - length 0 or over 256
+     - MSG_DROP_LENGTH
+   * - connection at or above CONNECTIONS, or not established
+     - MSG_DROP_CONN
+   * - no room: fewer than 16 free words (256 bytes) or no free descriptor
+       in the connection's send buffer
+     - MSG_DROP_ROOM
+
+``o_conn_ready[c]`` is the conjunction of the last two checks for connection
+c, so a source that sends only while the bit is high is never dropped for
+them. The bit reflects every earlier message: it may fall in the cycle after
+a first beat.
+
+After a first beat that passed, the message is dropped if one of these
+happens, and its beats are discarded up to and including the next beat with
+``tlast``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counter
+   * - a cycle without a transfer before the expected last beat (gap)
+     - MSG_DROP_GAP
+   * - ``tlast`` on a beat before the expected last beat (short)
+     - MSG_DROP_SHORT
+   * - no ``tlast`` on the expected last beat (long)
+     - MSG_DROP_LONG
+
+A message whose last beat arrives without a drop is accepted (MSG_ACCEPTED).
+The first beat after a dropped message's discarded beats is a new first beat.
+Every message that fails a check sets IRQ_STATUS bit 0.
+
+A dropped message takes no sequence space. Because a frame may be granted
+before the message's last beat arrives, a message that is dropped after its
+frame was granted still produces a frame. That frame is gapless, its content
+after the header is unspecified, and it ends with the abort mark.
+
+Verdicts
+--------
+
+Every speculative first beat takes the next verdict, in order, including one
+whose message is then dropped, because the source of verdicts cannot know of
+the drop. The n-th verdict transferred on the verdict port applies to the n-th
+speculative first beat transferred on the message port. A verdict is
+accepted only after its first beat: ``o_verdict_ready`` is high while at least
+one speculative first beat has no verdict yet, and low otherwise and in
+reset. A verdict offered in the cycle of its own first beat is therefore
+transferred in the next cycle at the earliest.
+
+The verdict port is registered once. A verdict transferred in cycle V is
+known to the frame builder from cycle V + 1. The abort mark of a speculative
+frame is decided in the cycle in which its last beat is first valid, and is
+then held until that beat is transferred. The mark is set unless the verdict
+is known and is pass. With the frame start rule above, a verdict transferred
+no later than cycle VERDICT_LATENCY (counted from the message's first beat) is
+always in time, and the frame ends according to it.
+
+Outcomes for one speculative message:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict, and when it is known
+     - Outcome
+   * - pass, before the frame is granted
+     - the message is sent as an ordinary message
+   * - cancel, before the frame is granted
+     - the message is discarded without a frame (MSG_CANCELLED)
+   * - pass, after the grant and by the last beat
+     - the frame ends good
+   * - cancel, after the grant and by the last beat
+     - the frame ends with the abort mark; the message is discarded
+       (MSG_CANCELLED)
+   * - not known at the last beat
+     - the frame ends with the abort mark (LATE_VERDICT, IRQ_STATUS bit 1)
+       and the message stays queued at the head of its connection
+   * - pass, after a late abort
+     - the message is sent again as an ordinary message
+   * - cancel, after a late abort
+     - the message is discarded (MSG_CANCELLED)
+
+A frame is granted at the latest three cycles before its first beat, so a
+cancel that arrives in those three cycles still produces a frame with the
+abort mark. A discarded or aborted message leaves its connection's sequence
+numbers as they were, so the next message takes the sequence number that the
+cancelled one had.
+
+Frames written
+--------------
+
+Every frame of a connection has a 54-byte header, then the payload:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Value
+   * - 0-5
+     - destination MAC
+     - the connection's REMOTE_MAC
+   * - 6-11
+     - source MAC
+     - LOCAL_MAC
+   * - 12-13
+     - EtherType
+     - 0x0800
+   * - 14
+     - version, IHL
+     - 0x45
+   * - 15
+     - TOS
+     - IP_CONFIG.TOS
+   * - 16-17
+     - total length
+     - 40 + payload bytes
+   * - 18-19
+     - identification
+     - 0
+   * - 20-21
+     - flags, fragment offset
+     - 0x4000 (DF)
+   * - 22
+     - TTL
+     - IP_CONFIG.TTL
+   * - 23
+     - protocol
+     - 6
+   * - 24-25
+     - header checksum
+     - RFC 791
+   * - 26-29
+     - source IP
+     - LOCAL_IP
+   * - 30-33
+     - destination IP
+     - the connection's REMOTE_IP
+   * - 34-35
+     - source port
+     - the connection's local port
+   * - 36-37
+     - destination port
+     - the connection's remote port
+   * - 38-41
+     - sequence number
+     - see Sequence numbers
+   * - 42-45
+     - acknowledgement number
+     - rcv_nxt when the frame was granted
+   * - 46
+     - data offset
+     - 0x50
+   * - 47
+     - flags
+     - 0x18 (ACK, PSH) with payload, 0x10 (ACK) without
+   * - 48-49
+     - window
+     - the connection's RCV_WINDOW
+   * - 50-51
+     - checksum
+     - RFC 9293, over the pseudo-header, the header and the payload
+   * - 52-53
+     - urgent pointer
+     - 0
+   * - 54-
+     - payload
+     - the message's bytes
+
+MAC addresses are 48-bit register values whose bits [47:40] go first on the
+wire. The frame has 54 + L bytes, and ``tkeep`` of its last beat marks them.
+The MAC adds padding and the FCS. A pure ACK frame is the header alone, 54
+bytes in four beats. The abort mark is ``o_mac_tx_tuser`` on the last beat
+of a frame. It is zero on every other beat and on every frame that is not
+aborted.
+
+Host frames from ``i_host_tx_*`` are sent byte for byte. A host frame is
+buffered whole and starts only when its last beat is in the buffer, so it is
+gapless on the MAC stream whatever the host does. A host frame longer than
+the host transmit buffer (128 beats) is discarded at its last beat and is not
+sent. Host frames are never aborted.
+
+Sequence numbers
+----------------
+
+Each connection keeps these sequence fields, all modulo 2^32:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - snd_una
+     - oldest byte not yet acknowledged by the peer
+   * - snd_gnt
+     - granted pointer: the end of the last message frame granted
+   * - snd_nxt
+     - end of the last message frame that ended good
+   * - rcv_nxt
+     - next byte expected from the peer
+   * - snd_wnd
+     - the peer's window, already scaled
+
+A message frame carries sequence number snd_gnt at its grant, and the grant
+advances snd_gnt by L, so the next message frame of the connection can be
+granted before this one ends and still gets the right number. A good end of
+a message frame advances snd_nxt by L. A message frame that ends with the
+abort mark moves snd_gnt back by L, and changes nothing else, except when the
+abort is the result of a drop, in which case snd_gnt moved back already when
+the drop was known. A pure ACK carries snd_gnt as its sequence number. The
+invariants snd_una ≤ snd_nxt ≤ snd_gnt ≤ snd_una + snd_wnd hold in modulo
+2^32 order at every cycle boundary, apart from a window that the peer shrinks
+below bytes already sent.
+
+At most one unresolved frame per connection exists. A frame is unresolved
+from its grant until its end if it is speculative, and until the message's
+last beat if it was granted before that beat arrived. While a connection has
+an unresolved frame, no other frame of that connection is granted, pure ACKs
+included. This keeps every later sequence number right when the frame's
+message turns out cancelled, late or dropped.
+
+Transmit scheduling
+-------------------
+
+A connection presents at most one frame at a time, chosen by this priority:
+a new message, then a pure ACK.
+
+A new message is eligible when all of these hold:
+
+* the connection is established and has no unresolved frame;
+* the message is the oldest unsent message of the connection;
+* its start time has come (the first beat cannot be earlier than stated in
+  the timing model);
+* it is not speculative, or its verdict is pass or not yet known;
+* the peer's window holds it: snd_gnt + L - snd_una ≤ snd_wnd.
+
+A pure ACK is eligible when the connection is established, has no unresolved
+frame and has its pending ACK set, and no new message of it is eligible.
+
+Connections are served round robin by index. Host frames and connection
+frames alternate while both are waiting. The worst-case wait of an eligible
+frame, counted from the cycle it becomes eligible to its first beat with the
+MAC ready every cycle, is therefore at most the rest of the frame on the wire
+plus one frame of every other connection and one host frame before each
+connection frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame kind
+     - Frames ahead at most
+     - Cycles at most
+   * - connection frame
+     - CONNECTIONS - 1 connection frames and CONNECTIONS host frames
+     - 95 + 20 (CONNECTIONS - 1) + 95 CONNECTIONS + 3
+   * - host frame
+     - one connection frame
+     - 95 + 20 + 3
+
+Here 20 beats is the longest message frame and 95 beats the longest host
+frame. With eight connections a connection frame waits at most 1,038 cycles.
+
+Pending ACK
+~~~~~~~~~~~
+
+A connection's pending ACK is set by every received segment that the engine
+must acknowledge (see Receive). It is cleared only when a frame of the
+connection ends good and the acknowledgement number that the frame carried
+equals rcv_nxt at that moment. A frame that ends with the abort mark clears
+nothing, because the peer never sees it. So a segment accepted while a frame
+is on the wire keeps the ACK pending, and the next frame of the connection,
+or a pure ACK, carries the newer number.
+
+Receive
+-------
+
+Every frame on the MAC receive input is classified from its first three
+beats. It is a segment of a connection when all of these hold, and otherwise
+it goes whole to the host receive stream:
+
+* EtherType 0x0800, destination MAC equal to LOCAL_MAC;
+* IP version 4, IHL 5, protocol 6, destination IP equal to LOCAL_IP, MF
+  clear and fragment offset zero, and an IP total length from 40 to the
+  frame's length;
+* TCP data offset 5 (no options);
+* source IP, source port and destination port equal to the remote IP, remote
+  port and local port of an established connection.
+
+Bytes of the frame beyond the IP total length are padding and are ignored.
+
+A segment is first stored in the app FIFO, a host frame in the host receive
+FIFO, each from the first beat on. The two FIFOs are independent, so a
+stalled host stream never holds up segments. A frame that finds no room in
+its FIFO for a frame of the largest size (1,514 bytes), or for a 33rd segment,
+is dropped whole (RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM, IRQ_STATUS bit 2).
+A segment dropped for room still passes its ACK and window to the
+connection, if its checksums and FCS are good, and its data is treated as not
+accepted.
+
+A segment whose IP header checksum or TCP checksum is wrong, or whose FCS
+mark is set, is discarded without effect on the connection (RX_BAD_CHECKSUM
+or RX_BAD_FCS, IRQ_STATUS bit 3). A good segment is processed in arrival
+order, in two steps.
+
+ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
+snd_una becomes SEG.ACK, and the send buffer releases the messages that are
+now wholly acknowledged. If SEG.ACK is above snd_nxt the segment is ignored
+except that the pending ACK is set. If snd_una ≤ SEG.ACK ≤ snd_nxt the window
+is updated as RFC 9293 section 3.10.7.4 describes, with SND.WL1 and SND.WL2:
+snd_wnd becomes SEG.WND shifted left by the connection's peer scale.
+
+Data. With P payload bytes and rcv_nxt = R:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Delivered
+     - Pending ACK
+   * - P > 0, SEG.SEQ = R
+     - all P bytes; rcv_nxt += P
+     - set
+   * - P > 0, SEG.SEQ < R < SEG.SEQ + P
+     - the bytes from R on, the older ones trimmed; rcv_nxt = SEG.SEQ + P
+     - set
+   * - P > 0, SEG.SEQ + P ≤ R (wholly old)
+     - nothing
+     - set
+   * - P > 0, SEG.SEQ > R (out of order)
+     - nothing
+     - set
+   * - P = 0, SEG.SEQ = R
+     - nothing
+     - unchanged
+   * - P = 0, SEG.SEQ ≠ R (for example a keepalive at R - 1)
+     - nothing
+     - set
+   * - dropped for room
+     - nothing
+     - set
+
+Comparisons of sequence numbers are modulo 2^32. Out-of-order segments are
+not kept. The pending ACK they set sends a duplicate ACK at once, so that the
+peer retransmits. Each delivered segment is one packet on the app stream,
+with the connection in ``o_app_tuser`` and ``tlast`` on its last beat. In
+this version a segment with SYN or RST set is discarded without effect, and a
+FIN is not acknowledged (its data is treated as above).
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - a grant of connection c and an ACK of c
+     - the grant captures the fields as they were before the ACK; the ACK
+       takes effect for later grants
+   * - a grant of c and a segment accepted for c
+     - the frame carries the older rcv_nxt, so the pending ACK stays set
+   * - a verdict and the last beat of its frame
+     - the verdict is known from the next cycle, so it is late; the frame
+       ends with the abort mark
+   * - a frame end of c and a grant of c
+     - cannot happen for a frame that changes sequence state, because a
+       connection with an unresolved frame is not granted; a good end of a
+       non-speculative frame and a grant of the next message meet freely
+   * - a frame end of c and an ACK of c
+     - both take effect
+   * - OPEN of c and a message for c
+     - a first beat is checked against the state before the OPEN
+   * - OPEN of c while c is not closed
+     - refused with SLVERR
+   * - a first beat and a verdict for it
+     - the verdict is transferred in the next cycle at the earliest
+
+Registers
+---------
+
+The register port follows the same rules as the risk gate's register port:
+32-bit registers chosen by address bits [11:2], byte strobes on read-write
+registers (a write with no strobe answers OKAY and changes nothing), commands
+written with all four strobes or answered SLVERR and ignored, unmapped
+addresses answered SLVERR with zero read data, writes to read-only registers
+answered OKAY and ignored, and bits outside the fields not stored and read as
+zero. One read and one write are handled at a time. A write takes effect in
+the cycle in which BVALID is first asserted for it.
+
+The read address is captured at the AR handshake and the read data is formed
+from it in the next cycle. A read returns the register's value in the cycle
+after its AR handshake, and RVALID is first asserted in the cycle after that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields and reset value
+   * - 0x000
+     - ID
+     - RO
+     - 0x50524F01: [31:8] 0x50524F, [7:4] major 0, [3:0] minor 1
+   * - 0x004
+     - CONFIG
+     - RO
+     - [7:0] CONNECTIONS, [15:8] log2 SEND_BUFFER, [23:16] DESCRIPTORS,
+       [31:24] VERDICTS
+   * - 0x010
+     - LOCAL_MAC_HI
+     - RW
+     - [15:0] MAC bits 47:32; 0
+   * - 0x014
+     - LOCAL_MAC_LO
+     - RW
+     - MAC bits 31:0; 0
+   * - 0x018
+     - LOCAL_IP
+     - RW
+     - 0
+   * - 0x01C
+     - IP_CONFIG
+     - RW
+     - [7:0] TTL, 64; [15:8] TOS, 0
+   * - 0x020
+     - VERDICT_LATENCY
+     - RW
+     - [7:0] cycles from a message's first beat to its verdict; 12
+   * - 0x024
+     - TIME
+     - RO
+     - [15:0] cycle counter, zero in the first cycle after reset
+   * - 0x030
+     - IRQ_STATUS
+     - RW1C
+     - [0] message dropped, [1] late verdict, [2] receive frame dropped for
+       room, [3] receive checksum or FCS error; 0
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - same bits; 0
+   * - 0x040
+     - COMMAND
+     - WO
+     - [3:0] opcode, [12:8] connection
+   * - 0x100 + 4k
+     - COUNTER k
+     - RO
+     - event counter k, see Counters; 0
+   * - 0x800 + 64c
+     - connection c
+     - 
+     - see Connection registers; c below CONNECTIONS, other blocks unmapped
+
+Commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Effect
+   * - 1
+     - OPEN
+     - refused with SLVERR unless the connection is below CONNECTIONS and
+       closed; otherwise the connection becomes established with its setup
+       registers, its generation is incremented, and its send buffer is
+       emptied
+   * - 2
+     - COUNTER_CLEAR
+     - every counter becomes zero
+   * - other
+     - 
+     - SLVERR, no effect
+
+At OPEN, snd_una, snd_gnt and snd_nxt become SND_START, rcv_nxt becomes
+RCV_START, snd_wnd becomes the window field shifted by the scale, SND.WL1
+becomes RCV_START - 1 and SND.WL2 becomes SND_START, so the first segment from
+the peer updates the window. The pending ACK is clear.
+
+An interrupt status bit is set by its event and cleared by writing one to it.
+An event in the cycle in which a clearing write takes effect sets the bit
+again. ``o_irq`` is registered, so it follows the status one cycle later.
+
+Connection registers
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - STATE
+     - RO
+     - [2:0] state (0 closed, 1 established), [5:4] generation, [8] pending
+       ACK
+   * - 0x04
+     - REMOTE_MAC_HI
+     - RW
+     - [15:0] MAC bits 47:32
+   * - 0x08
+     - REMOTE_MAC_LO
+     - RW
+     - MAC bits 31:0
+   * - 0x0C
+     - REMOTE_IP
+     - RW
+     - 
+   * - 0x10
+     - PORTS
+     - RW
+     - [31:16] local port, [15:0] remote port
+   * - 0x14
+     - SND_START
+     - RW
+     - sequence number of the first byte to send
+   * - 0x18
+     - RCV_START
+     - RW
+     - next sequence number expected from the peer
+   * - 0x1C
+     - SND_WINDOW
+     - RW
+     - [15:0] the peer's window field, [19:16] the peer's window scale (0
+       to 14)
+   * - 0x20
+     - RCV_WINDOW
+     - RW
+     - [15:0] window field of every frame sent
+   * - 0x24
+     - SND_UNA
+     - RO
+     - live value
+   * - 0x28
+     - SND_NXT
+     - RO
+     - live value
+   * - 0x2C
+     - SND_GNT
+     - RO
+     - live value
+   * - 0x30
+     - RCV_NXT
+     - RO
+     - live value
+   * - 0x34
+     - SND_WND
+     - RO
+     - live value, scaled
+
+The setup registers (0x04 to 0x20) reset to zero. A write to them answers
+SLVERR and changes nothing while the connection is not closed.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. An event in the cycle in
+which COUNTER_CLEAR takes effect is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - MSG_ACCEPTED
+     - messages whose last beat arrived without a drop
+   * - 1-6
+     - MSG_DROP_LENGTH, MSG_DROP_CONN, MSG_DROP_ROOM, MSG_DROP_GAP,
+       MSG_DROP_SHORT, MSG_DROP_LONG
+     - messages dropped, by reason (see Message input)
+   * - 7, 8
+     - VERDICT_PASS, VERDICT_CANCEL
+     - verdicts transferred
+   * - 9
+     - MSG_CANCELLED
+     - speculative messages discarded because of a cancel
+   * - 10
+     - MSG_DROPPED_HEAD
+     - dropped messages removed before any frame of theirs
+   * - 11
+     - LATE_VERDICT
+     - speculative frames aborted because the verdict was not known
+   * - 12-15
+     - TX_MESSAGE_FRAMES, TX_ACK_FRAMES, TX_HOST_FRAMES, TX_ABORTED_FRAMES
+     - frames sent, by kind; aborted frames also count in their kind
+   * - 16-18
+     - RX_FRAMES, RX_APP_SEGMENTS, RX_HOST_FRAMES
+     - frames received: all, classified as segments, sent to the host
+       stream
+   * - 19, 20
+     - RX_DROP_APP_ROOM, RX_DROP_HOST_ROOM
+     - frames dropped for room
+   * - 21, 22
+     - RX_BAD_CHECKSUM, RX_BAD_FCS
+     - segments with a bad checksum, frames with the FCS mark
+   * - 23-26
+     - RX_DELIVERED, RX_TRIMMED, RX_OUT_OF_ORDER, RX_OLD
+     - segments with new bytes, of which trimmed; segments out of order;
+       wholly old segments
+   * - 27
+     - ACKS
+     - segments whose ACK advanced snd_una
+
+Reset
+-----
+
+The engine has one clock domain, so a reset resets the whole block. In every
+cycle in which ``i_rst_n`` is low, every ready and valid output is low, so no
+transfer happens on any port, and every frame, message and segment in flight
+is discarded. Every connection is closed with generation 0, every register
+takes its reset value, the send buffers and FIFOs are empty and no verdict is
+pending. Every port accepts transfers from the first cycle after reset. The
+first beat on the MAC receive input after reset is taken as the first beat of
+a frame, so the rest of a frame that reset cut off is classified like any
+other frame and normally reaches the host stream.
+
+Not in this version
+-------------------
+
+The next version adds, in the same units: retransmission (fast retransmit
+after three duplicate ACKs and go-back on the retransmission timer with
+backoff), zero-window probes, the connection lifecycle (drain, abort, peer
+reset, failure, reopen with a new generation), RST, SYN and FIN handling,
+the receive error outcomes (truncated and over-long frames, frames larger
+than a FIFO), and their counters and interrupts. Until then, a connection
+whose frame is lost is not recovered by the engine, and a connection stays
+established until reset.
