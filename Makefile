@@ -6,8 +6,12 @@ ACCOUNTS ?= 16
 INSTRUMENTS ?= 1024
 OPEN_ORDERS ?= 4096
 PARAMS := -GACCOUNTS=$(ACCOUNTS) -GINSTRUMENTS=$(INSTRUMENTS) -GOPEN_ORDERS=$(OPEN_ORDERS)
+OE_FILES := $(shell cat rtl/prg_oe.f)
+CONNECTIONS ?= 8
+SEND_BUFFER ?= 4096
+OE_PARAMS := -GCONNECTIONS=$(CONNECTIONS) -GSEND_BUFFER=$(SEND_BUFFER)
 
-.PHONY: all lint lint-rtl elab test test-top test-unit clean
+.PHONY: all lint lint-rtl lint-oe elab elab-gate elab-oe test test-top test-unit clean
 
 all: lint elab test
 
@@ -25,16 +29,32 @@ lint-rtl:
 	slang --quiet --top prg_top -f rtl/prg.f -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS)
 	for file in $(RTL_FILES) $(wildcard dv/unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
 
+# The engine's default build and its largest and smallest sizes
+lint-oe:
+	verilator --lint-only -Wall -Irtl -f rtl/prg_oe.f --top-module prg_oe_top $(OE_PARAMS)
+	verilator --lint-only -Wall -Irtl -f rtl/prg_oe.f --top-module prg_oe_top -GCONNECTIONS=32 -GSEND_BUFFER=16384
+	verilator --lint-only -Wall -Irtl -f rtl/prg_oe.f --top-module prg_oe_top -GCONNECTIONS=4 -GSEND_BUFFER=2048
+	slang --quiet --top prg_oe_top -f rtl/prg_oe.f -G CONNECTIONS=$(CONNECTIONS) -G SEND_BUFFER=$(SEND_BUFFER)
+	for file in $(OE_FILES) $(wildcard dv/oe_unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
+
 .PHONY: lint-params
 lint-params:
 	dv/lint/param_check.sh
 
 # ELABORATION
-elab:
+elab: elab-gate
+
+elab-gate:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -p "read_slang -D SYNTHESIS -f rtl/prg.f --top prg_top \
 	  -G ACCOUNTS=$(ACCOUNTS) -G INSTRUMENTS=$(INSTRUMENTS) -G OPEN_ORDERS=$(OPEN_ORDERS); \
-	  tee -o $(BUILD)/elab/check.txt script syn/elab.ys"
+	  hierarchy -check -top prg_top; tee -o $(BUILD)/elab/check.txt script syn/elab.ys"
+
+elab-oe:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys_oe.log -p "read_slang -D SYNTHESIS -f rtl/prg_oe.f --top prg_oe_top \
+	  -G CONNECTIONS=$(CONNECTIONS) -G SEND_BUFFER=$(SEND_BUFFER); \
+	  hierarchy -check -top prg_oe_top; tee -o $(BUILD)/elab/check_oe.txt script syn/elab.ys"
 
 # TESTS
 # The tests run on coverage builds, so make coverage only merges and checks the data they leave.

@@ -1,4 +1,3 @@
-hierarchy -check -top prg_top
 proc
 flatten
 opt_clean
