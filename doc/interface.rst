@@ -594,8 +594,8 @@ table.
    * - 0x000
      - ID
      - RO
-     - [31:8] 0x505247, [7:4] major version, [3:0] minor version; 0x50524710
-       for version 1.0
+     - [31:8] 0x505247, [7:4] major version, [3:2] minor version, [1:0] patch
+       level; 0x50524711 for version 1.0.1
    * - 0x004
      - CONFIG
      - RO

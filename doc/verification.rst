@@ -476,7 +476,7 @@ asserts on top of that, and the parameter sets it runs on.
    * - test_registers.zero_and_read_only_strobes
      - a zero strobe on every read-write register, five strobes on eight
        read-only registers
-     - OKAY, every register reads as before, ID reads 0x50524710
+     - OKAY, every register reads as before, ID reads 0x50524711
      - small, default
    * - test_registers.sub_word_stores
      - byte and halfword writes at their byte addresses to CONTROL,

@@ -213,7 +213,7 @@ package prg_pkg;
   localparam logic [CSR_ADDR_W-1:0] CSR_REPORTS0 = 12'h280;
   localparam logic [CSR_ADDR_W-1:0] CSR_UNKNOWN_TOKEN = 12'h2A0;
 
-  localparam logic [CSR_DATA_W-1:0] BLOCK_ID = 32'h5052_4710;
+  localparam logic [CSR_DATA_W-1:0] BLOCK_ID = 32'h5052_4711;
   localparam logic [CSR_DATA_W-1:0] WINDOW_LENGTH_RESET = 32'd36000;
 
   // STATUS BITS

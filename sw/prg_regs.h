@@ -60,13 +60,15 @@
 #define PRG_REJECTED_CODE_OFFSET(code) (PRG_REJECTED_OFFSET + 4u * (unsigned)(code))
 #define PRG_REPORTS_TYPE_OFFSET(type)  (PRG_REPORTS_OFFSET + 4u * (unsigned)(type))
 
-#define PRG_ID_VALUE                 0x50524710u
+#define PRG_ID_VALUE                 0x50524711u
 #define PRG_WINDOW_LENGTH_RESET      36000u
 #define PRG_COUNTER_MAX              0xFFFFFFFFu
 
 /* ID */
-#define PRG_ID_MINOR_SHIFT                 0u
-#define PRG_ID_MINOR_MASK                  0x0000000Fu
+#define PRG_ID_PATCH_SHIFT                 0u
+#define PRG_ID_PATCH_MASK                  0x00000003u
+#define PRG_ID_MINOR_SHIFT                 2u
+#define PRG_ID_MINOR_MASK                  0x0000000Cu
 #define PRG_ID_MAJOR_SHIFT                 4u
 #define PRG_ID_MAJOR_MASK                  0x000000F0u
 #define PRG_ID_MAGIC_SHIFT                 8u

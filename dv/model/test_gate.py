@@ -549,7 +549,7 @@ class ModelTests(unittest.TestCase):
         b.configure()
         for address in (Reg.ID, Reg.STATUS, Reg.FORWARDED, Reg.DEBUG_STATUS, Reg.OOT_DATA + 8):
             b.csr(address, 0x55)
-        self.assertEqual(b.read(Reg.ID, 0x50524710), [])
+        self.assertEqual(b.read(Reg.ID, ID_VALUE), [])
         for address in (Reg.COMMIT, Reg.COUNTER_CLEAR, Reg.INST_WRITE, Reg.LEDGER_WRITE, Reg.OOT_READ):
             self.assertEqual(b.read(address, 0), [])
             self.assertEqual(len(b.read(address, 1)), 1)
@@ -765,7 +765,7 @@ class ModelTests(unittest.TestCase):
         for strobe in (0x0, 0x3, 0xF):
             b.csr(Reg.ID, 0, strobe=strobe)
             b.csr(Reg.FORWARDED, 0xFFFFFFFF, strobe=strobe)
-        self.assertEqual(b.read(Reg.ID, 0x50524710), [])
+        self.assertEqual(b.read(Reg.ID, ID_VALUE), [])
 
     def test_decode_roundtrip(self):
         beat0 = order_beat0(account=3, instrument=300, side=1, token=0xBEEF, quantity=7, price=-5)

@@ -115,7 +115,7 @@ async def table_commands_at_init_end(dut):
                      init, env.model.stats.init_cycles,
                      [(cycle - init, resp) for cycle, _, resp, _ in env.write_log if abs(cycle - init) <= 6])
     env.finish()
-    assert all(status & 1 == 0 and ident == 0x50524710 for status, ident in probes)
+    assert all(status & 1 == 0 and ident == ID_VALUE for status, ident in probes)
     assert not wrong, f"responses on the wrong side of the end of initialisation (pass, offset, resp): {wrong}"
     assert not late_refusals, f"refused although both handshakes came after initialisation: {late_refusals}"
     assert {-1, 0, 1, 2} <= set(offsets), f"boundary not probed on every side, offsets {sorted(offsets)}"
@@ -543,7 +543,7 @@ async def zero_and_read_only_strobes(dut):
     changed = [(hex(address), hex(a), hex(b)) for address, a, b in zip(read_write, held, kept) if a != b]
     assert not changed, f"zero strobe changed (address, before, after): {changed}"
     assert all(resp == Resp.OKAY for resp in ro_responses), ro_responses
-    assert after == before and before[0] == 0x50524710, [hex(value) for value in before + after]
+    assert after == before and before[0] == ID_VALUE, [hex(value) for value in before + after]
 
 
 # SUB-WORD ADDRESSES AND STORED BITS

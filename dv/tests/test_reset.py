@@ -6,7 +6,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from model.records import SIDE_BUY, SIDE_SELL, Reg, ReportType, Resp, order_beat0, report_beat0
+from model.records import ID_VALUE, SIDE_BUY, SIDE_SELL, Reg, ReportType, Resp, order_beat0, report_beat0
 from tb.env import Env, budget_ns, random_pauses
 from tb.stimulus import Session, Tokens, order_bytes, report_bytes
 
@@ -72,7 +72,7 @@ async def reset_in_mid_traffic(dut):
         env.report_src.send_nowait(report_bytes(rng, ReportType.ACK, 1))
         ident, delay = await reset_release_access(env)
         delays.append(delay)
-        assert ident == 0x50524710
+        assert ident == ID_VALUE
         await env.wait_init()
         await env.quiesce()
         control, _ = await env.read(Reg.CONTROL)
@@ -383,5 +383,5 @@ async def reset_each_port_then_first_cycle(dut):
         assert row["handshake_delay"] == quiet, f"register port slower after reset: {row}"
         assert row["init_as_predicted"] and row["order_at_init"] and row["side_port_at_init"], row
         assert row["report_at_init"], row
-        assert set(row["answers"]) == {("r", 0x50524710, Resp.OKAY), ("b", None, Resp.SLVERR)}, row
+        assert set(row["answers"]) == {("r", ID_VALUE, Resp.OKAY), ("b", None, Resp.SLVERR)}, row
         assert row["command_at_init"] and row["command_resp"] == Resp.OKAY, row
