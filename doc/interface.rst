@@ -553,9 +553,10 @@ Where requests meet
        the cycle before commit rejects it
    * - window rollover and a commit
      - decided by the window number at the order's stage 4
-   * - CSR write and CSR read
-     - independent; a read returns the value after every write whose BVALID
-       was asserted before the read's ARVALID handshake
+   * - CSR write and CSR read on one register
+     - the read returns the written value when the write's BVALID is first
+       asserted in or before the read's sample cycle, and the old value
+       otherwise
 
 Registers
 ---------
@@ -575,6 +576,13 @@ takes effect in the cycle in which BVALID is first asserted for it: register
 fields hold the new value from that cycle, and commands are performed in that
 cycle, so a table write is visible to reads from the next cycle and COMMIT
 changes the bank for orders whose first beat is accepted from the next cycle.
+
+The port takes one read at a time. A read whose AR handshake is in cycle t
+has cycle t + 1 as its *sample cycle*: RDATA and RRESP are formed from the
+register as it is in that cycle, and RVALID is asserted from cycle t + 2
+until the R handshake. ARREADY is low from cycle t + 1 to the cycle of the R
+handshake, so with RREADY held high the port answers one read every three
+cycles. What a read returns is always the value in its sample cycle.
 
 Unmapped addresses answer SLVERR, reads with zero data. A write to a read-only
 register answers OKAY and has no effect whatever its strobes, and a read of a
@@ -636,11 +644,13 @@ table.
    * - 0x030, 0x034
      - TIME_LO, TIME_HI
      - RO
-     - cycle counter; reading TIME_LO latches TIME_HI
+     - cycle counter; a TIME_LO read latches bits [63:32] of the same sample
+       for later TIME_HI reads
    * - 0x038, 0x03C
      - WINDOW_LO, WINDOW_HI
      - RO
-     - window number [31:0] and [47:32]; reading WINDOW_LO latches WINDOW_HI
+     - window number [31:0] and [47:32]; a WINDOW_LO read latches bits
+       [47:32] of the same sample for later WINDOW_HI reads
    * - 0x040 to 0x054
      - INST_DATA0 to 5
      - RW
@@ -778,10 +788,11 @@ Debug reads and restore
 
 A debug read takes the table's read port in a cycle the pipeline leaves free,
 then sets its DEBUG_STATUS bit and loads its data registers, both in the same
-cycle. Starting a read clears its bit. A read takes its key or set from LEDGER_KEY or OOT_SET as they
-are in the cycle before its BVALID, so a later write to those registers only
-affects the next read. It completes within 16 cycles while the gate is out of
-reset.
+cycle, so a register read whose sample cycle is that cycle or later sees both.
+Starting a read clears its bit from the BVALID cycle of its command. A read
+takes its key or set from LEDGER_KEY or OOT_SET as they are in the cycle before
+its BVALID, so a later write to those registers only affects the next read. It
+completes within 16 cycles while the gate is out of reset.
 Its data may lag the commit sequence by up to four slots, because it reads the
 table without forwarding. A way that holds no live order reads as zero in every
 field.
@@ -801,9 +812,10 @@ Counters
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. An order is counted when its
 output beat is transferred. A report is counted when it commits, or when it is
-dropped as malformed. COUNTER_CLEAR sets every counter to zero. An event in the
-cycle before its BVALID is lost, and events from the BVALID cycle on are
-counted. STATUS.SATURATION_SEEN is set when a commit saturates a ledger entry
+dropped as malformed. A counter read includes the events of every cycle before
+its sample cycle and none from the sample cycle on. COUNTER_CLEAR sets every
+counter to zero. An event in the cycle before its BVALID is lost, and events
+from the BVALID cycle on are counted. STATUS.SATURATION_SEEN is set when a commit saturates a ledger entry
 and stays set until reset. A restore neither sets nor clears it.
 
 Reset and initialisation

@@ -703,6 +703,31 @@ module prg_csr
     end
   end
 
+  // READ ADDRESS
+  // The address is registered on the AR handshake and decoded in the next cycle, because
+  // araddr arrives too late in the cycle for the decode and the read multiplexer.
+  logic read_pending_r;
+  logic [WORD_INDEX_W-1:0] ar_word_r;
+  logic rvalid_r;
+  logic read_accept;
+
+  assign o_csr_arready = i_rst_n && !read_pending_r && !rvalid_r;
+  assign read_accept   = i_csr_arvalid && o_csr_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+    end else begin
+      read_pending_r <= read_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_accept) begin
+      ar_word_r <= i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W];
+    end
+  end
+
   // READ DECODE
   config_word_t config_word;
   word_t status_word;
@@ -739,7 +764,7 @@ module prg_csr
     debug_status_word[DEBUG_OOT_DONE]    = oot_read_done_r;
   end
 
-  assign read_address = word_address(i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W]);
+  assign read_address = word_address(ar_word_r);
   assign inst_words   = inst_to_words(inst_data_r);
   assign acct_words   = acct_to_words(acct_data_r);
   assign ledger_words = ledger_to_words(ledger_data_r);
@@ -808,13 +833,8 @@ module prg_csr
   end
 
   // READ CHANNEL
-  logic rvalid_r;
   word_t rdata_r;
   logic [1:0] rresp_r;
-  logic read_accept;
-
-  assign o_csr_arready = i_rst_n && !rvalid_r;
-  assign read_accept   = i_csr_arvalid && o_csr_arready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -824,7 +844,7 @@ module prg_csr
       time_high_r   <= '0;
       window_high_r <= '0;
     end else begin
-      if (read_accept) begin
+      if (read_pending_r) begin
         rvalid_r <= 1'b1;
         rdata_r  <= read_data;
         rresp_r  <= read_mapped ? RESP_OKAY : RESP_SLVERR;
@@ -833,10 +853,10 @@ module prg_csr
       end
 
       // Reading the low half holds the high half for a later read.
-      if (read_accept && read_address == CSR_TIME_LO) begin
+      if (read_pending_r && read_address == CSR_TIME_LO) begin
         time_high_r <= i_time[TIME_W-1:CSR_DATA_W];
       end
-      if (read_accept && read_address == CSR_WINDOW_LO) begin
+      if (read_pending_r && read_address == CSR_WINDOW_LO) begin
         window_high_r <= i_window[WINDOW_W-1:CSR_DATA_W];
       end
     end
@@ -875,6 +895,21 @@ module prg_csr
       o_csr_rdata
   ) && $stable(
       o_csr_rresp
+  ));
+
+  arready_low_while_read_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_pending_r || o_csr_rvalid |-> !o_csr_arready);
+
+  pending_read_answered_next_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_pending_r |=> o_csr_rvalid && !read_pending_r);
+
+  rvalid_only_after_pending_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_csr_rvalid
+  ) |-> $past(
+      read_pending_r
   ));
 
   awvalid_held_until_awready :
@@ -935,6 +970,7 @@ module prg_csr
   logic [WORD_INDEX_W-1:0] write_word_r;
   logic [WORD_INDEX_W-1:0] last_write_word_r;
   logic last_write_plain_r;
+  logic [WORD_INDEX_W-1:0] read_word_r;
   logic [WORD_INDEX_W-1:0] last_read_word_r;
   logic last_read_seen_r;
 
@@ -943,6 +979,7 @@ module prg_csr
       write_word_r       <= '0;
       last_write_word_r  <= '0;
       last_write_plain_r <= 1'b0;
+      read_word_r        <= '0;
       last_read_word_r   <= '0;
       last_read_seen_r   <= 1'b0;
     end else begin
@@ -954,7 +991,10 @@ module prg_csr
         last_write_plain_r <= !write_command;
       end
       if (read_accept) begin
-        last_read_word_r <= i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W];
+        read_word_r <= i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W];
+      end
+      if (read_pending_r) begin
+        last_read_word_r <= read_word_r;
         last_read_seen_r <= 1'b1;
       end
     end
@@ -969,8 +1009,7 @@ module prg_csr
 
   read_answered_by_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_accept && last_read_seen_r
-      && i_csr_araddr[CSR_ADDR_W-1:WORD_BYTES_W] == last_read_word_r
+      read_pending_r && last_read_seen_r && read_word_r == last_read_word_r
       |=> o_csr_rresp == $past(
       rresp_r
   ));

@@ -57,6 +57,8 @@ REPORT_SLOT_BOUND = 3
 REFILL_WINDOWS_MAX = 65535
 INIT_SLACK = 64
 STATUS_SETTLE = 4
+READ_SAMPLE_DELAY = 1  # a read samples the registers in the cycle after its AR handshake
+READ_LATENCY = 2  # RVALID rises this many cycles after the AR handshake
 STATUS_FIELDS = 0x1F
 DEBUG_STATUS_FIELDS = DEBUG_LEDGER_DONE | DEBUG_OOT_DONE
 
@@ -179,6 +181,7 @@ class Cycle:
     csr_write: Optional[tuple] = None  # (address, data, resp) in the first BVALID cycle
     csr_write_strobe: int = FULL_STROBE  # WSTRB of that write
     csr_read_issue: Optional[int] = None  # address at the AR handshake
+    csr_read_valid: int = 0  # RVALID
     csr_read_done: Optional[tuple] = None  # (data, resp) at the R handshake
     csr_handshake_outputs: int = 0  # OR of awready, wready, bvalid, arready, rvalid
 
@@ -250,13 +253,12 @@ class Report:
 
 
 class PendingRead:
-    __slots__ = ("address", "issue_cycle", "evaluate", "alternatives", "time", "window", "start")
+    __slots__ = ("address", "sample_cycle", "evaluate", "time", "window", "start")
 
-    def __init__(self, address, issue_cycle, evaluate, time, window, start=None):
+    def __init__(self, address, sample_cycle, evaluate, time, window, start=None):
         self.address = address
-        self.issue_cycle = issue_cycle
+        self.sample_cycle = sample_cycle
         self.evaluate = evaluate
-        self.alternatives = []
         self.time = time
         self.window = window
         self.start = start
@@ -363,6 +365,7 @@ class GateModel:
     def _reset_state(self):
         self.init_done_cycle = None
         self.time_base = self.cycle + 1
+        self.reset_end = self.cycle + 1
         self.win_c = 0
         self.win_w = 0
         self.regs = {
@@ -382,7 +385,7 @@ class GateModel:
             self.regs[Reg.ACCT_DATA0 + 4 * i] = 0
         self.ledger_data = [0] * LEDGER_DATA_WORDS
         self.ledger_outcomes = None  # load cycle: (words, written byte masks) if the last read loaded then
-        self.ledger_data_checks = {}  # issue cycle of a LEDGER_DATA read: (read cycle, load cycle: value)
+        self.ledger_data_checks = {}  # sample cycle of a LEDGER_DATA read: (read cycle, load cycle: value)
         self.oot_data = None
         self.inst_banks = [[InstLimits()] * self.instruments for _ in range(2)]
         self.acct_banks = [[AcctLimits()] * self.accounts for _ in range(2)]
@@ -393,7 +396,6 @@ class GateModel:
         self.buckets = {}
         self.global_bucket = (0, 0)
         self.counters = dict.fromkeys(COUNTER_ADDRESSES, 0)
-        self.last_counter_event = -(1 << 30)
         self.commit_cycle = None
         self.busy_known_clear = True
         self.ledger_read_cycle = None
@@ -422,6 +424,9 @@ class GateModel:
         self.report_beats = []
         self.prev_kill = 0
         self.pending_reads = deque()
+        self.read_open = None  # AR handshake cycle of the read in progress
+        self.read_valid_seen = False
+        self.read_sample = None  # address of a read that samples in the next cycle
         self.time_latch = None
         self.window_latch = None
         self.ref_write_cycle = None
@@ -456,6 +461,10 @@ class GateModel:
     @property
     def time(self):
         return self.cycle - self.time_base
+
+    def preset_time(self, cycle, value):
+        """The testbench loaded the cycle counter with value in the given cycle, to reach a carry of its low half."""
+        self.time_base = cycle - value
 
     def quiet(self):
         return (
@@ -555,7 +564,6 @@ class GateModel:
         if clear and s.csr_write_strobe == FULL_STROBE:
             for address in self.counters:
                 self.counters[address] = 0
-            self._count_event()
 
         ready = self._check_output_register(s)
         if self.init_done:
@@ -572,10 +580,7 @@ class GateModel:
             if s.kill != self.prev_kill:
                 self.kill_change_cycle = self.cycle
 
-        if s.csr_read_done is not None:
-            self._csr_read_done(*s.csr_read_done)
-        if s.csr_read_issue is not None:
-            self._csr_read_issue(s.csr_read_issue)
+        self._csr_read_channel(s)
 
         index = None
         if ready:
@@ -626,7 +631,7 @@ class GateModel:
 
     def _init_finished(self, s):
         self.init_done_cycle = self.cycle
-        cycles = self.cycle - self.time_base
+        cycles = self.cycle - self.reset_end
         self.stats.init_cycles = cycles
         needed = max(self.instruments, self.accounts * self.instruments, self.sets)
         if cycles < needed or cycles > needed + INIT_SLACK:
@@ -709,7 +714,6 @@ class GateModel:
             self.stats.add(self.stats.latency_pass if order.code == 0 else self.stats.latency_reject, index - order.t)
             self.stats.add(self.stats.latency_cycles, self.cycle - order.cycle0)
             order.out_cycle = self.cycle
-            self._count_event()
             if order.code == 0:
                 self.stats.forwarded += 1
                 self._bump(Reg.FORWARDED)
@@ -731,9 +735,6 @@ class GateModel:
     def _bump(self, address):
         address = int(address)
         self.counters[address] = min(self.counters[address] + 1, MASK32)
-
-    def _count_event(self):
-        self.last_counter_event = self.cycle
 
     # ORDER PATH
 
@@ -1006,7 +1007,6 @@ class GateModel:
         f = report.fields
         self.stats.reports += 1
         self.stats.report_commit_max = max(self.stats.report_commit_max, report.slot + COMMIT_DELAY - report.eligible_ready)
-        self._count_event()
         self._bump(reports_counter(f.kind))
         ways = self.oot[f.token % self.sets]
         way = next((i for i, e in enumerate(ways) if e is not None and e.token == f.token), None)
@@ -1108,7 +1108,6 @@ class GateModel:
         )
         if not well_formed:
             self.stats.malformed_reports += 1
-            self._count_event()
             self._bump(Reg.MALFORMED_REPORT)
             self._emit("malformed", f)
             return
@@ -1148,13 +1147,6 @@ class GateModel:
     def _csr_write(self, byte_address, data, resp, strobe=FULL_STROBE):
         address = word_address(byte_address)
         allowed, action = self._write_decision(address, data, strobe)
-        ledger_word = self._ledger_word(address)
-        stored = self._stored(address) if ledger_word is None else None
-        if stored is not None:
-            written = self._merge(stored, data, strobe) & self._field_mask(address)
-            for pending in self.pending_reads:
-                if pending.address == address:
-                    pending.alternatives.append(written)
         if resp not in allowed:
             names = "/".join(Resp(r).name for r in sorted(allowed))
             self.error(f"CSR write {byte_address:#05x} <= {data:#010x} WSTRB {strobe:#x}: response {resp}, "
@@ -1163,11 +1155,10 @@ class GateModel:
             self.unsure_responses[self.cycle] = resp
         if resp == Resp.OKAY and action is not None:
             action()
-        if ledger_word is not None:
-            values = self._ledger_data_values(ledger_word)
-            for pending in self.pending_reads:
-                if pending.address == address:
-                    pending.alternatives.extend(values)
+        # A read that samples in this cycle returns the written value, and an earlier one does not.
+        for pending in self.pending_reads:
+            if pending.address == address and pending.sample_cycle == self.cycle:
+                pending.evaluate = self._read_rule(address)
         if address == Reg.CONTROL and strobe & 1:
             self.control_write_cycle = self.cycle
         self._emit("csr_write", (address, data, resp))
@@ -1350,15 +1341,10 @@ class GateModel:
             loads = [load for load in loads if load <= done]
         return loads
 
-    def _ledger_data_values(self, word):
-        if self.ledger_outcomes is None:
-            return [self.ledger_data[word]]
-        return sorted({self.ledger_outcomes[load][0][word] for load in self.ledger_load_cycles()})
-
     def _ledger_data_seen(self, pending, data):
-        """Keep only the load cycles that explain a LEDGER_DATA read with no write to its word in flight."""
-        check = self.ledger_data_checks.pop(pending.issue_cycle, None)
-        if check is None or pending.alternatives:
+        """Keep only the load cycles that explain a LEDGER_DATA read."""
+        check = self.ledger_data_checks.pop(pending.sample_cycle, None)
+        if check is None:
             return
         read_cycle, values = check
         if read_cycle != self.ledger_read_cycle:
@@ -1458,7 +1444,27 @@ class GateModel:
             return LEDGER_DATA_FIELDS[(address - Reg.LEDGER_DATA0) // 4]
         return MASK32
 
-    def _csr_read_issue(self, address):
+    def _csr_read_channel(self, s):
+        """One read at a time, sampled READ_SAMPLE_DELAY cycles after its AR handshake."""
+        if s.csr_read_valid and self.read_open is not None and not self.read_valid_seen:
+            self.read_valid_seen = True
+            if self.cycle != self.read_open + READ_LATENCY:
+                self.error(f"RVALID {self.cycle - self.read_open} cycles after the AR handshake, "
+                           f"expected {READ_LATENCY}")
+        if s.csr_read_done is not None:
+            self._csr_read_done(*s.csr_read_done)
+            self.read_open = None
+        if self.read_sample is not None:
+            self._csr_read_sample(self.read_sample)
+            self.read_sample = None
+        if s.csr_read_issue is not None:
+            if self.read_open is not None:
+                self.error(f"AR handshake while the read of cycle {self.read_open} is in progress")
+            self.read_open = self.cycle
+            self.read_valid_seen = False
+            self.read_sample = s.csr_read_issue
+
+    def _csr_read_sample(self, address):
         address = word_address(address)
         start = None
         if address == Reg.DEBUG_STATUS:
@@ -1473,13 +1479,14 @@ class GateModel:
         pending = self.pending_reads.popleft()
         if pending.address == Reg.DEBUG_STATUS and resp == Resp.OKAY:
             self._debug_status_seen(pending, data)
-        rule = pending.evaluate(pending.issue_cycle)
+        rule = pending.evaluate(pending.sample_cycle)
         if rule is None:
-            self.ledger_data_checks.pop(pending.issue_cycle, None)
+            self.ledger_data_checks.pop(pending.sample_cycle, None)
             self.stats.reads_skipped += 1
+            self._emit("csr_read", (pending, data, resp, None))
             return
         values, mask, allowed = rule
-        values = set(values) | set(pending.alternatives)
+        self._emit("csr_read", (pending, data, resp, (sorted(values), mask, allowed)))
         if resp not in allowed:
             self.error(f"CSR read {pending.address:#05x}: response {resp}")
             return
@@ -1490,11 +1497,11 @@ class GateModel:
         if self._ledger_word(pending.address) is not None:
             self._ledger_data_seen(pending, data)
         if pending.address == Reg.TIME_LO:
-            self.time_latch = self._rebuild(data, pending.time, self.time)
+            self.time_latch = pending.time
         if pending.address == Reg.WINDOW_LO:
             self.window_latch = self._rebuild(data, pending.window, self.win_w)
         if pending.address == Reg.STATUS and not data & STATUS_COMMIT_BUSY and self.commit_cycle is not None:
-            if self.commit_cycle < pending.issue_cycle:
+            if self.commit_cycle < pending.sample_cycle:
                 self.busy_known_clear = True
 
     def _rebuild(self, low, lower, upper):
@@ -1505,36 +1512,32 @@ class GateModel:
         return upper
 
     def _read_rule(self, address):
-        """Return a function of the issue cycle giving (values, mask, responses), or None if volatile."""
+        """Return a function of the sample cycle giving (values, mask, responses), or None if volatile."""
         ok = OKAY_ONLY
         if address in self.regs:
             value = self.regs[address]
-            return lambda issue: ([value], MASK32, ok)
+            return lambda sample: ([value], MASK32, ok)
         if address == Reg.ID:
-            return lambda issue: ([ID_VALUE], MASK32, ok)
+            return lambda sample: ([ID_VALUE], MASK32, ok)
         if address == Reg.CONFIG:
             value = (
                 self.accounts.bit_length() - 1
                 | (self.instruments.bit_length() - 1) << 8
                 | (self.open_orders.bit_length() - 1) << 16
             )
-            return lambda issue: ([value], MASK32, ok)
+            return lambda sample: ([value], MASK32, ok)
         if address == Reg.TIME_LO:
-            lower = self.time
-            return lambda issue: (
-                [v & MASK32 for v in range(lower, self.time + 1)],
-                MASK32,
-                ok,
-            )
+            value = self.time & MASK32
+            return lambda sample: ([value], MASK32, ok)
         if address == Reg.TIME_HI:
             latch = self.time_latch
-            return lambda issue: None if latch is None else ([latch >> 32], MASK32, ok)
+            return lambda sample: None if latch is None else ([latch >> 32], MASK32, ok)
         if address == Reg.WINDOW_LO:
             lower = self.win_w
-            return lambda issue: ([v & MASK32 for v in range(lower, self.win_w + 1)], MASK32, ok)
+            return lambda sample: ([v & MASK32 for v in range(lower, self.win_w + 1)], MASK32, ok)
         if address == Reg.WINDOW_HI:
             latch = self.window_latch
-            return lambda issue: None if latch is None else ([latch >> 32], MASK32, ok)
+            return lambda sample: None if latch is None else ([latch >> 32], MASK32, ok)
         if address == Reg.STATUS:
             return self._status_rule()
         if address == Reg.DEBUG_STATUS:
@@ -1546,8 +1549,8 @@ class GateModel:
         if address in self.counters:
             return self._counter_rule(address)
         if self._write_only(address):
-            return lambda issue: ([0], MASK32, ok)
-        return lambda issue: ([0], MASK32, SLVERR_ONLY)
+            return lambda sample: ([0], MASK32, ok)
+        return lambda sample: ([0], MASK32, SLVERR_ONLY)
 
     def _status_rule(self):
         init_known = self.init_done and self.init_done_cycle < self.cycle - 1
@@ -1559,7 +1562,7 @@ class GateModel:
         saturation = self.saturation_seen and self.cycle - self.saturation_cycle > STATUS_SETTLE
         saturation_clear = not self.saturation_seen and not self.restored_saturated
 
-        def rule(issue):
+        def rule(sample):
             value = 0
             mask = MASK32 & ~STATUS_FIELDS
             # A COMMIT from the read's own cycle on may or may not show in bank and busy.
@@ -1574,8 +1577,8 @@ class GateModel:
                 mask |= STATUS_INIT_DONE
             elif not self.init_done:
                 mask |= STATUS_INIT_DONE
-            control_stable = self.control_write_cycle is None or self.control_write_cycle < issue
-            if kill_stable and self.kill_change_cycle < issue and control_stable:
+            control_stable = self.control_write_cycle is None or self.control_write_cycle < sample
+            if kill_stable and self.kill_change_cycle < sample and control_stable:
                 value |= STATUS_KILL_ACTIVE if kill else 0
                 mask |= STATUS_KILL_ACTIVE
             if saturation:
@@ -1595,8 +1598,8 @@ class GateModel:
                 value |= bit
                 mask |= bit
 
-        def rule(issue):
-            # A read started in the issue cycle or later may already have cleared its bit.
+        def rule(sample):
+            # A read started in the sample cycle or later may already have cleared its bit.
             now = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
             unsure = sum(bit for bit in starts if now[bit] != starts[bit])
             return [value], (mask | MASK32 & ~DEBUG_STATUS_FIELDS) & ~unsure, OKAY_ONLY
@@ -1604,32 +1607,32 @@ class GateModel:
         return rule
 
     def _debug_status_seen(self, pending, data):
-        """A done bit read after its start shows the read finished by now; a clear one, that it ran until the issue."""
+        """A done bit read after its start shows the read finished by now; a clear one, that it ran until the sample."""
         starts = {DEBUG_LEDGER_DONE: self.ledger_read_cycle, DEBUG_OOT_DONE: self.oot_read_cycle}
         for bit, read_cycle in starts.items():
-            if read_cycle is None or pending.issue_cycle <= read_cycle or pending.start[bit] != read_cycle:
+            if read_cycle is None or pending.sample_cycle <= read_cycle or pending.start[bit] != read_cycle:
                 continue
             if data & bit:
                 if self.debug_done_seen.get(bit, -1) <= read_cycle:
                     self.debug_done_seen[bit] = self.cycle
                 continue
-            # The bit is clear from the start to the end of the read, so the read ran in every cycle up to the issue.
+            # The bit is clear from the start to the end of the read, so the read ran in every cycle up to the sample.
             self.stats.debug_clear_seen += 1
             for table, start, judged, cycle in self.debug_unsure_commands:
-                if table == bit and start == read_cycle and read_cycle < judged <= pending.issue_cycle:
+                if table == bit and start == read_cycle and read_cycle < judged <= pending.sample_cycle:
                     resp = self.unsure_responses.get(cycle)
                     if resp == Resp.OKAY:
                         self.error(f"command with BVALID in cycle {cycle} accepted while the debug read started in "
-                                   f"cycle {read_cycle} still ran (DEBUG_STATUS clear at cycle {pending.issue_cycle})")
+                                   f"cycle {read_cycle} still ran (DEBUG_STATUS clear at cycle {pending.sample_cycle})")
 
-    def _debug_exact(self, table, read_cycle, issue):
+    def _debug_exact(self, table, read_cycle, sample):
         """Debug data is exact once the read is done and no commit lies near it, because it may lag four slots."""
         if read_cycle is None:
             return False
         done = self.debug_done_seen.get(table)
-        if done is not None and done > read_cycle and issue >= done:
+        if done is not None and done > read_cycle and sample >= done:
             finished = done
-        elif issue - read_cycle > DEBUG_READ_CYCLES:
+        elif sample - read_cycle > DEBUG_READ_CYCLES:
             finished = read_cycle + DEBUG_READ_CYCLES
         else:
             return False
@@ -1642,19 +1645,19 @@ class GateModel:
 
     def _ledger_data_rule(self, word):
         read_cycle = self.ledger_read_cycle
-        issue = self.cycle
+        sample = self.cycle
         if read_cycle is None:
             value = self.ledger_data[word]
-            return lambda issue: ([value], MASK32, OKAY_ONLY)
-        if self.debug_running(DEBUG_LEDGER_DONE, issue) is not False:
-            return lambda issue: None
+            return lambda sample: ([value], MASK32, OKAY_ONLY)
+        if self.debug_running(DEBUG_LEDGER_DONE, sample) is not False:
+            return lambda sample: None
 
         # Every load cycle still possible gives one value. Loaded bytes count only where the entry was exact.
         outcomes = {load: self.ledger_outcomes[load] for load in self.ledger_load_cycles()}
         field = LEDGER_DATA_FIELDS[word]
-        if self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, issue):
+        if self._debug_exact(DEBUG_LEDGER_DONE, read_cycle, sample):
             mask = MASK32
-            self.ledger_data_checks[issue] = (read_cycle, {load: words[word] for load, (words, _) in outcomes.items()})
+            self.ledger_data_checks[sample] = (read_cycle, {load: words[word] for load, (words, _) in outcomes.items()})
         else:
             mask = ~field & MASK32
             if outcomes:
@@ -1662,26 +1665,19 @@ class GateModel:
                 for _, written in outcomes.values():
                     mask &= written[word] | ~field
         if not outcomes or not mask & field:
-            return lambda issue: None
+            return lambda sample: None
         values = sorted({words[word] for words, _ in outcomes.values()})
-        return lambda issue: (values, mask, OKAY_ONLY)
+        return lambda sample: (values, mask, OKAY_ONLY)
 
     def _oot_data_rule(self, word):
         if self.oot_data is None or not self._debug_exact(DEBUG_OOT_DONE, self.oot_read_cycle, self.cycle):
-            return lambda issue: None
+            return lambda sample: None
         value = self.oot_data[word]
-        return lambda issue: ([value], MASK32, OKAY_ONLY)
+        return lambda sample: ([value], MASK32, OKAY_ONLY)
 
     def _counter_rule(self, address):
         value = self.counters[address]
-        quiet_since = self.last_counter_event
-
-        def rule(issue):
-            if self.last_counter_event != quiet_since or issue - quiet_since < 4:
-                return None
-            return [value], MASK32, OKAY_ONLY
-
-        return rule
+        return lambda sample: ([value], MASK32, OKAY_ONLY)
 
     # END OF TEST
 

@@ -2,7 +2,7 @@
 
 import unittest
 
-from .gate import Cycle, GateModel, LATENCY
+from .gate import LATENCY, READ_LATENCY, READ_SAMPLE_DELAY, Cycle, GateModel
 from .records import (
     ID_VALUE,
     MASK32,
@@ -46,8 +46,8 @@ class Bench:
 
     def cycle(self, rst_n=1, init=True, csr_write=None, gap=False, read_issue=None, read_done=None, strobe=0xF):
         m = self.model
-        s = Cycle(rst_n=rst_n, kill=self.kill, csr_read_issue=read_issue, csr_read_done=read_done,
-                  csr_write_strobe=strobe)
+        s = Cycle(rst_n=rst_n, kill=self.kill, csr_read_issue=read_issue, csr_read_valid=int(read_done is not None),
+                  csr_read_done=read_done, csr_write_strobe=strobe)
         if rst_n:
             if self.held is None:
                 self.held = m.expected_output(m.ready_index) if init else None
@@ -95,9 +95,10 @@ class Bench:
         assert len(self.model.errors) == before, self.model.errors[before:]
 
     def read(self, address, data, resp=Resp.OKAY):
-        """A read answered in the cycle after its address; returns the model errors it raised."""
+        """A read answered READ_LATENCY cycles after its address; returns the model errors it raised."""
         before = len(self.model.errors)
         self.cycle(read_issue=int(address))
+        self.idle(READ_LATENCY - 1)
         self.cycle(read_done=(data, resp))
         found = self.model.errors[before:]
         del self.model.errors[before:]
@@ -766,6 +767,57 @@ class ModelTests(unittest.TestCase):
             b.csr(Reg.ID, 0, strobe=strobe)
             b.csr(Reg.FORWARDED, 0xFFFFFFFF, strobe=strobe)
         self.assertEqual(b.read(Reg.ID, ID_VALUE), [])
+
+    def test_read_samples_the_cycle_after_its_handshake(self):
+        b = self.b
+        address = Reg.INST_DATA0 + 4
+        # A write whose BVALID rises up to the cycle after the AR handshake is seen, one a cycle later is not.
+        for delay, expected in ((0, 0x2222), (READ_SAMPLE_DELAY, 0x2222), (READ_SAMPLE_DELAY + 1, 0x1111)):
+            b.csr(address, 0x1111)
+            for step in range(READ_LATENCY + 1):
+                b.cycle(read_issue=address if step == 0 else None,
+                        csr_write=(address, 0x2222, Resp.OKAY) if step == delay else None,
+                        read_done=(expected, Resp.OKAY) if step == READ_LATENCY else None)
+            self.assertEqual(b.model.errors, [])
+
+    def test_one_read_at_a_time(self):
+        b = self.b
+        b.cycle(read_issue=Reg.ID)
+        b.cycle(read_issue=Reg.CONFIG)
+        found = [error for error in b.model.errors if "in progress" in error]
+        self.assertEqual(len(found), 1)
+        b.model.errors.clear()
+
+    def test_rvalid_latency(self):
+        b = self.b
+        b.cycle(read_issue=Reg.ID)
+        b.cycle(read_done=(ID_VALUE, Resp.OKAY))
+        found = [error for error in b.model.errors if "RVALID" in error]
+        self.assertEqual(len(found), 1)
+        b.model.errors.clear()
+
+    def test_counter_read_against_its_event(self):
+        b = self.b
+        b.configure()
+        # A read that samples in the cycle of the output beat misses it, and one a cycle later counts it.
+        for token, shift, count in ((1, 0, 0), (2, 1, 2)):
+            b.order(**base(token=token))
+            b.cycle()
+            output = b.model.cycle + LATENCY
+            while b.model.cycle + 1 < output - READ_SAMPLE_DELAY + shift:
+                b.cycle()
+            self.assertEqual(b.read(Reg.FORWARDED, count), [])
+            b.drain()
+
+    def test_time_snapshot_across_carry(self):
+        b = self.b
+        b.cycle()
+        start = b.model.cycle + 1
+        b.model.preset_time(start, 7 << 32 | MASK32 - 2)
+        self.assertEqual(b.read(Reg.TIME_LO, MASK32 - 1), [])
+        self.assertEqual(b.read(Reg.TIME_HI, 7), [])
+        self.assertEqual(b.read(Reg.TIME_LO, 4), [])
+        self.assertEqual(b.read(Reg.TIME_HI, 8), [])
 
     def test_decode_roundtrip(self):
         beat0 = order_beat0(account=3, instrument=300, side=1, token=0xBEEF, quantity=7, price=-5)

@@ -183,6 +183,7 @@ class Monitor:
         self.prev_b = (bvalid, bready, bresp) if bvalid else None
         self.b_stalls += bvalid and not bready
         self.r_stalls += rvalid and not rready
+        s.csr_read_valid = rvalid
         if rvalid:
             rdata, rresp = int(d.o_csr_rdata.value), int(d.o_csr_rresp.value)
             if self.prev_r is not None and not self.prev_r[1] and (rdata, rresp) != self.prev_r[2:]:

@@ -11,3 +11,6 @@ public_flat_rd -module "prg_ram_1r1w" -var "i_wdata"
 // BUCKET OBSERVATION POINTS
 public_flat_rd -module "prg_rate" -var "account_bucket_r"
 public_flat_rd -module "prg_rate" -var "global_bucket_r"
+
+// TIME BASE PRESET
+public_flat_rw -module "prg_rate" -var "time_r"

@@ -1,11 +1,13 @@
 """Register port: refusals while COMMIT_BUSY, initialisation, the register map, debug reads, counters, write
-strobes and sub-word addresses."""
+strobes, sub-word addresses and read timing."""
 
+import itertools
 import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from model.gate import READ_LATENCY, READ_SAMPLE_DELAY
 from model.records import (
     ACCT_DATA_WORDS,
     DEBUG_LEDGER_DONE,
@@ -979,3 +981,250 @@ async def ledger_load_cycle_seen_by_reads(dut):
     assert not wrong, f"reads that are neither the old nor the loaded value: {wrong}"
     assert len(patterns) == 1, f"the traffic around the read differed between trials: {sorted(patterns)}"
     assert len(explained) == 1, f"(load offset, read shifts) that explain every trial: {explained}"
+
+
+# READ TIMING
+
+class ReadProbe:
+    """Offers reads by hand in chosen cycles, and records the read handshakes and the model's answer to each read."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ar = []  # AR handshake cycles
+        self.rvalid = []  # first RVALID cycle of each read
+        self.r = []  # R handshake cycles
+        self.answers = []  # per read: (pending read, RDATA, RRESP, (values, mask, responses) or None)
+        self.valid = False
+        env.sample_hooks.append(self._sample)
+        env.subscribers.append(self._on_event)
+
+    def _sample(self, s):
+        if not s.rst_n:
+            self.valid = False
+            return
+        cycle = self.env.cycle
+        if s.csr_read_issue is not None:
+            self.ar.append(cycle)
+        if s.csr_read_valid and not self.valid:
+            self.rvalid.append(cycle)
+        if s.csr_read_done is not None:
+            self.r.append(cycle)
+        self.valid = bool(s.csr_read_valid) and s.csr_read_done is None
+
+    def _on_event(self, kind, item, cycle):
+        if kind == "csr_read":
+            self.answers.append(item)
+
+    def clear(self):
+        self.ar.clear()
+        self.rvalid.clear()
+        self.r.clear()
+        self.answers.clear()
+
+    async def offer(self, cycle, address):
+        """ARVALID high in exactly the given cycle, which must take the handshake; returns the model's answer."""
+        env, dut = self.env, self.env.dut
+        await env.drive_at(cycle)
+        env.csr_outstanding += 1
+        dut.i_csr_araddr.value = int(address)
+        dut.i_csr_arvalid.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_csr_arvalid.value = 0
+        count = len(self.answers)
+        await env.wait_for(lambda: len(self.answers) > count)
+        env.csr_outstanding -= 1
+        # The register master took the R beat into its sink, where a later read of its own would find it.
+        await ClockCycles(dut.i_clk, 2)
+        env.csr.read_if.r_channel.clear()
+        return self.answers[count]
+
+
+def exact(answer):
+    """RDATA and the one value the model allows for it, or None when the model left the read unchecked."""
+    pending, data, resp, rule = answer
+    if rule is None or len(rule[0]) != 1 or rule[1] != MASK32 or resp not in rule[2]:
+        return data, None
+    return data, rule[0][0]
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def read_in_first_cycle_after_reset(dut):
+    env = Env(dut)
+    rng = random.Random(43)
+    probe = ReadProbe(env)
+    await env.start()
+    env.outputs_ready()
+    rows = []
+    for address in (Reg.TIME_LO, Reg.FORWARDED, Reg.WINDOW_LENGTH, Reg.CONTROL, Reg.ID, Reg.STATUS):
+        # State that the reset must clear: counters, a changed register and a running time base
+        await env.configure_standard()
+        for token in range(3):
+            env.order_src.send_nowait(order_bytes(rng, 1, 3, token=0x600 + token, quantity=5, price=1000))
+        await env.quiesce()
+        await env.write_ok(Reg.WINDOW_LENGTH, 77)
+        await env.write_ok(Reg.CONTROL, 1)
+
+        dut.i_rst_n.value = 0
+        await ClockCycles(dut.i_clk, 3)
+        dut.i_rst_n.value = 1
+        first = env.cycle + 1
+        probe.clear()
+        data, expected = exact(await probe.offer(first, address))
+        rows.append((hex(address), probe.ar[0] - first, probe.rvalid[0] - first, data, expected))
+        await env.wait_init()
+    await env.check_counters()
+
+    env.log.info("(address, AR and first RVALID from the first cycle after reset, read, model): %s", rows)
+    env.finish()
+    wrong = [row for row in rows if row[1:] != (0, READ_LATENCY, row[4], row[4]) or row[4] is None]
+    assert not wrong, f"(address, AR offset, RVALID offset, read, model): {wrong}"
+
+
+async def timed_burst(env, probe, addresses):
+    """Back-to-back reads through the register master; returns the handshake cycles and the model's answers."""
+    probe.clear()
+    await env.read_burst(addresses)
+    return list(zip(probe.ar, probe.rvalid, probe.r, probe.answers))
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def back_to_back_reads(dut):
+    env = Env(dut)
+    rng = random.Random(44)
+    probe = ReadProbe(env)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+    for token in range(4):
+        env.order_src.send_nowait(order_bytes(rng, 1, 3, token=0x640 + token, quantity=5, price=1000))
+    await env.quiesce()
+    await env.write_burst([(Reg.INST_DATA0 + 4 * i, rng.getrandbits(32)) for i in range(INST_DATA_WORDS)])
+    addresses = [Reg.TIME_LO, Reg.TIME_HI, Reg.ID, Reg.CONFIG, Reg.FORWARDED, Reg.WINDOW_LENGTH, Reg.TIME_LO,
+                 Reg.CONTROL, Reg.TIME_HI]
+    addresses += [Reg.INST_DATA0 + 4 * i for i in range(INST_DATA_WORDS)]
+
+    # RREADY high: a read every READ_LATENCY + 1 cycles
+    held_high = await timed_burst(env, probe, addresses)
+
+    # RREADY low for a few cycles in front of every beat
+    pattern = [True] * 4 + [False]
+    env.csr_backpressure(r=itertools.cycle(pattern))
+    held_low = await timed_burst(env, probe, addresses)
+    env.csr.read_if.r_channel.clear_pause_generator()
+
+    def gaps(rows):
+        return [later[0] - earlier[2] for earlier, later in zip(rows, rows[1:])]
+
+    env.log.info("RREADY high: AR, first RVALID and R cycles %s", [row[:3] for row in held_high])
+    env.log.info("RREADY low in front of each beat: AR, first RVALID and R cycles %s", [row[:3] for row in held_low])
+    env.finish()
+    for rows in (held_high, held_low):
+        assert len(rows) == len(addresses), f"{len(rows)} reads recorded for {len(addresses)}"
+        assert all(rvalid - ar == READ_LATENCY for ar, rvalid, _, _ in rows), rows
+        assert set(gaps(rows)) == {1}, f"cycles from an R handshake to the next AR handshake: {gaps(rows)}"
+        answers = [exact(answer) for *_, answer in rows]
+        wrong = [(hex(a), data, model) for a, (data, model) in zip(addresses, answers) if data != model]
+        assert not wrong, f"(address, read, model): {wrong}"
+    assert all(r == rvalid for _, rvalid, r, _ in held_high), held_high
+    assert all(r > rvalid for _, rvalid, r, _ in held_low), held_low
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def counter_read_as_it_increments(dut):
+    env = Env(dut)
+    rng = random.Random(45)
+    probe = ReadProbe(env)
+    await env.start()
+    await env.configure_standard()
+    env.outputs_ready()
+
+    # One order alone gives the cycles from its first beat to its output beat
+    start = env.cycle + 8
+    await env.send_at(env.order_src, order_bytes(rng, 1, 3, token=0x680, quantity=5, price=1000), start)
+    await env.quiesce()
+    latency = env.forwarded[-1].out_cycle - start
+
+    trials = []
+    for shift in range(-3, 4):
+        token = 0x681 + shift + 3
+        start = env.cycle + 8
+        task = cocotb.start_soon(env.send_at(env.order_src, order_bytes(rng, 1, 3, token=token, quantity=5,
+                                                                        price=1000), start))
+        answer = await probe.offer(start + latency + shift - READ_SAMPLE_DELAY, Reg.FORWARDED)
+        await task
+        await env.quiesce()
+        output = [order for order in env.forwarded if order.fields.token == token][-1].out_cycle
+        data, expected = exact(answer)
+        trials.append((answer[0].sample_cycle - output, data, expected, env.model.counter(Reg.FORWARDED)))
+    await env.check_counters()
+
+    env.log.info("FORWARDED read (sample cycle minus output cycle, read, model, count after the order): %s", trials)
+    env.finish()
+    assert all(data == expected for _, data, expected, _ in trials), trials
+    assert {offset for offset, *_ in trials} == set(range(-3, 4)), trials
+    # The count includes an order from the cycle after its output beat is transferred.
+    assert all(data == (after if offset > 0 else after - 1) for offset, data, _, after in trials), trials
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def read_meets_write(dut):
+    env = Env(dut)
+    rng = random.Random(46)
+    probe = ReadProbe(env)
+    await env.start()
+
+    # BVALID of a write on the idle port, counted from the cycle the write is started
+    start = env.cycle + 4
+    await env.drive_at(start)
+    await env.write_ok(Reg.INST_DATA0 + 4, 0)
+    response = env.write_log[-1][0] - start
+
+    rows = []
+    for address in (Reg.INST_DATA0 + 4, Reg.LEDGER_DATA0):
+        for shift in range(-3, 4):
+            old, new = rng.getrandbits(32), rng.getrandbits(32)
+            await env.write_ok(address, old)
+            start = env.cycle + 8
+            await env.drive_at(start)
+            write = cocotb.start_soon(env.write(address, new))
+            answer = await probe.offer(start + response - shift, address)
+            assert (await write) == Resp.OKAY
+            bvalid = [cycle for cycle, a, _, _ in env.write_log if a == address][-1]
+            data, expected = exact(answer)
+            rows.append((hex(address), bvalid - probe.ar[-1], data == new, data, expected))
+
+    env.log.info("read against a write (address, BVALID minus AR, new value read, read, model): %s", rows)
+    env.finish()
+    assert all(data == expected for *_, data, expected in rows), rows
+    assert {offset for _, offset, *_ in rows} >= {-1, 0, 1, 2}, rows
+    # A read returns the written value when the write's BVALID rises no later than the read's sample cycle.
+    assert all(seen == (offset <= READ_SAMPLE_DELAY) for _, offset, seen, _, _ in rows), rows
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def time_read_across_carry(dut):
+    env = Env(dut)
+    probe = ReadProbe(env)
+    await env.start()
+
+    # The cycle counter is loaded through the testbench a few cycles short of a carry of its low half, because
+    # simulation cannot run 2^32 cycles. The model is given the same value.
+    rows = []
+    for shift in range(-3, 4):
+        high = 0x12345 + shift + 3
+        await RisingEdge(dut.i_clk)
+        preset = env.cycle + 1
+        dut.u_rate.time_r.value = high << 32 | (MASK32 - 15)
+        env.model.preset_time(preset, high << 32 | (MASK32 - 15))
+        carry = preset + 16
+        low = await probe.offer(carry + shift - READ_SAMPLE_DELAY, Reg.TIME_LO)
+        later = await probe.offer(env.cycle + 4, Reg.TIME_HI)
+        rows.append((low[0].sample_cycle - carry, high, low[0].time, exact(low), exact(later)))
+
+    env.log.info("(TIME_LO sample minus carry cycle, preset high half, model time, TIME_LO (read, model), "
+                 "TIME_HI (read, model)): %s", rows)
+    env.finish()
+    for offset, high, time, (low, low_model), (upper, upper_model) in rows:
+        assert (low, upper) == (low_model, upper_model), rows
+        assert upper << 32 | low == time, rows
+        assert upper == (high + 1 if offset >= 0 else high), rows
