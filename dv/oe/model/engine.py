@@ -1,0 +1,1201 @@
+import bisect
+from collections import deque
+
+from .packets import (
+    BEAT_BYTES,
+    HEADER_BYTES,
+    IP_FLAG_DF,
+    IP_FLAG_MF,
+    IP_FRAGMENT_MASK,
+    MASK32,
+    MAX_FRAME_BYTES,
+    MAX_MESSAGE_BYTES,
+    TCP_ACK,
+    TCP_PSH,
+    TCP_RST,
+    TCP_SYN,
+    beat_bytes,
+    beats,
+    build_segment,
+    parse_segment,
+    seq_diff,
+    words,
+)
+from .registers import (
+    APP_FIFO_SEGMENTS,
+    APP_FIFO_WORDS,
+    CONN_BASE,
+    CONN_STRIDE,
+    COUNTER_SATURATE,
+    DESCRIPTORS,
+    GLOBAL_MASKS,
+    GLOBAL_RESET,
+    HOST_RX_FIFO_WORDS,
+    HOST_TX_BEATS,
+    ID_VALUE,
+    SETUP_MASKS,
+    VERDICTS,
+    ConnReg,
+    Counter,
+    Irq,
+    Opcode,
+    Reg,
+    Resp,
+    strobe_mask,
+)
+
+# Tolerances for timing that the specification leaves to the design. A segment's effect on the connection
+# (rcv_nxt, snd_una, the window, the pending ACK) is taken to be seen by the engine within RX_LAG cycles of
+# the segment's last beat, and space is taken to be free within RELEASE_LAG cycles of the event that frees it.
+RX_LAG = 8
+RELEASE_LAG = 16
+GRANT_LEAD = 3
+SETTLE = 48
+
+LARGEST_FRAME_WORDS = words(MAX_FRAME_BYTES)
+LARGEST_PAYLOAD_WORDS = words(MAX_FRAME_BYTES - HEADER_BYTES)
+
+PENDING_CLEAR = 0
+PENDING_SET = 1
+PENDING_MAYBE = 2
+
+# Message states and ends
+ARRIVING = "arriving"
+ACCEPTED = "accepted"
+DROPPED = "dropped"
+SENT = "sent"
+ACKED = "acked"
+CANCELLED = "cancelled"
+DISCARDED = "discarded"
+
+
+class History:
+    """Values of one field over time, each visible from the cycle it was recorded with."""
+
+    def __init__(self, cycle, value):
+        self.cycles = [cycle]
+        self.values = [value]
+
+    def set(self, cycle, value):
+        if self.cycles[-1] == cycle:
+            self.values[-1] = value
+        elif self.values[-1] != value:
+            self.cycles.append(cycle)
+            self.values.append(value)
+
+    @property
+    def last(self):
+        return self.values[-1]
+
+    def between(self, low, high):
+        """Every value that held in some cycle from low to high."""
+        if high < low:
+            return []
+        first = max(0, bisect.bisect_right(self.cycles, low) - 1)
+        last = max(0, bisect.bisect_right(self.cycles, high) - 1)
+        return self.values[first : last + 1]
+
+    def since(self, low):
+        return self.between(low, 1 << 62)
+
+
+class Message:
+    def __init__(self, serial, conn, generation, length, spec, first_cycle, verdict_index):
+        self.serial = serial
+        self.conn = conn
+        self.generation = generation
+        self.length = length
+        self.spec = spec
+        self.first_cycle = first_cycle
+        self.verdict_index = verdict_index
+        self.payload = bytearray()
+        self.state = ARRIVING
+        self.drop_reason = None
+        self.drop_cycle = None
+        self.verdict = None  # True pass, False cancel
+        self.verdict_cycle = None
+        self.frames = []  # (first cycle, abort)
+        self.end = None  # SENT, ACKED, CANCELLED, DISCARDED
+        self.end_cycle = None
+        self.release_cycle = None  # send-buffer space may be freed from this cycle
+        self.seq = None
+        self.late = 0
+
+    @property
+    def beats(self):
+        return beats(self.length)
+
+    @property
+    def words(self):
+        return beats(self.length)
+
+    def verdict_known(self, cycle):
+        return self.verdict is not None and self.verdict_cycle + 1 <= cycle
+
+    def describe(self):
+        kind = "speculative " if self.spec else ""
+        return f"{kind}message {self.serial} ({self.length} bytes, connection {self.conn}, first beat {self.first_cycle})"
+
+
+class Connection:
+    def __init__(self, index):
+        self.index = index
+        self.setup = {reg: 0 for reg in SETUP_MASKS}
+        self.established = False
+        self.generation = 0
+        self.open_cycle = None
+        self.clear_state(0)
+
+    def clear_state(self, cycle):
+        self.snd_una = self.snd_nxt = self.snd_gnt = 0
+        self.rcv_nxt = 0
+        self.snd_wnd = 0
+        self.wl1 = self.wl2 = 0
+        self.messages = []  # every message since OPEN that has not ended, in message order
+        self.buffer = []  # messages that hold send-buffer space, in message order
+        self.rcv_history = History(cycle, 0)
+        self.edge_history = History(cycle, (0, 0))
+        self.pending_history = History(cycle, PENDING_CLEAR)
+        self.pending_set_cycle = None
+        self.last_ack = None
+        self.last_grant_low = cycle
+        self.sent_bytes = bytearray()  # bytes of messages whose frames ended good, in sequence order
+
+    @property
+    def pending(self):
+        return self.pending_history.last
+
+    @property
+    def remote_mac(self):
+        return self.setup[ConnReg.REMOTE_MAC_HI] << 32 | self.setup[ConnReg.REMOTE_MAC_LO]
+
+    @property
+    def remote_ip(self):
+        return self.setup[ConnReg.REMOTE_IP]
+
+    @property
+    def local_port(self):
+        return self.setup[ConnReg.PORTS] >> 16
+
+    @property
+    def remote_port(self):
+        return self.setup[ConnReg.PORTS] & 0xFFFF
+
+    @property
+    def scale(self):
+        return self.setup[ConnReg.SND_WINDOW] >> 16 & 0xF
+
+    @property
+    def rcv_window(self):
+        return self.setup[ConnReg.RCV_WINDOW]
+
+    def state_word(self):
+        return int(self.established) | (self.generation & 3) << 4 | (1 if self.pending == PENDING_SET else 0) << 8
+
+
+class StoredSegment:
+    """A frame written into a receive FIFO, for the bounds on its room."""
+
+    def __init__(self, first_cycle, last_cycle, words_low, words_high, delivers):
+        self.first_cycle = first_cycle
+        self.last_cycle = last_cycle
+        self.words_low = words_low
+        self.words_high = words_high
+        self.delivers = delivers
+        self.start_cycle = None  # first beat out on its stream
+        self.done_cycle = None  # last beat out, or the cycle it was known to be discarded
+        self.optional = False
+
+
+class ExpectedPacket:
+    def __init__(self, conn, data, last_cycle, stored, optional=False):
+        self.conn = conn
+        self.data = bytes(data)
+        self.last_cycle = last_cycle
+        self.stored = stored
+        self.optional = optional
+
+
+class HostFrame:
+    def __init__(self, data, ready_cycle):
+        self.data = bytes(data)
+        self.ready_cycle = ready_cycle
+
+
+class EngineModel:
+    def __init__(self, connections=8, send_buffer=4096, log=None):
+        self.connections = connections
+        self.send_buffer = send_buffer
+        self.buffer_words = send_buffer // BEAT_BYTES
+        self.log = log
+        self.errors = []
+        self.listeners = []
+        self.cycle = -1
+        self.in_reset = True
+        self.release_cycle = None
+        self.serial = 0
+        self._reset_state(0)
+
+    # ERRORS AND EVENTS
+
+    def error(self, text):
+        text = f"cycle {self.cycle}: {text}"
+        self.errors.append(text)
+        if self.log is not None:
+            self.log.error(text)
+
+    def notify(self, kind, item=None):
+        for listener in self.listeners:
+            listener(kind, item, self.cycle)
+
+    def count(self, counter, amount=1):
+        self.counters[counter] = min(COUNTER_SATURATE, self.counters[counter] + amount)
+
+    def irq(self, bit):
+        self.irq_status |= 1 << bit
+
+    # RESET
+
+    def _reset_state(self, cycle):
+        self.regs = dict(GLOBAL_RESET)
+        self.irq_status = 0
+        self.irq_history = History(cycle, 0)
+        self.counters = [0] * len(Counter)
+        self.conns = [Connection(c) for c in range(self.connections)]
+        self.input_state = "idle"
+        self.current = None
+        self.spec_entries = []  # one per speculative first beat: the message or None when dropped at its first beat
+        self.spec_first_cycles = []
+        self.verdicts_in = 0
+        self.verdict_log = []  # (cycle, pass)
+        self.host_tx = deque()
+        self.app_expected = deque()
+        self.host_expected = deque()
+        self.app_fifo = []
+        self.host_fifo = []
+        self.last_activity = cycle
+        self.messages = []  # every message past its first-beat checks since reset
+
+    def reset(self, cycle):
+        """Called for every cycle in which the reset input is low."""
+        self.cycle = cycle
+        if not self.in_reset or self.release_cycle is not None:
+            self.notify("reset")
+        self.in_reset = True
+        self.release_cycle = None
+        self._reset_state(cycle)
+
+    def begin_cycle(self, cycle):
+        """Called first for every cycle outside reset."""
+        if self.in_reset:
+            self.in_reset = False
+            self.release_cycle = cycle
+        self.cycle = cycle
+
+    def active(self):
+        self.last_activity = self.cycle
+
+    # REGISTERS
+
+    @property
+    def verdict_latency(self):
+        return self.regs[Reg.VERDICT_LATENCY]
+
+    @property
+    def local_mac(self):
+        return self.regs[Reg.LOCAL_MAC_HI] << 32 | self.regs[Reg.LOCAL_MAC_LO]
+
+    @property
+    def local_ip(self):
+        return self.regs[Reg.LOCAL_IP]
+
+    @property
+    def ttl(self):
+        return self.regs[Reg.IP_CONFIG] & 0xFF
+
+    @property
+    def tos(self):
+        return self.regs[Reg.IP_CONFIG] >> 8 & 0xFF
+
+    def decode(self, address):
+        """(kind, key) of a register address; kind is None for unmapped addresses."""
+        address &= 0xFFC
+        if address in (Reg.ID, Reg.CONFIG, Reg.TIME):
+            return "ro", Reg(address)
+        if address in GLOBAL_MASKS:
+            return "rw", Reg(address)
+        if address == Reg.IRQ_STATUS:
+            return "w1c", Reg.IRQ_STATUS
+        if address == Reg.COMMAND:
+            return "command", Reg.COMMAND
+        if Reg.COUNTER <= address < Reg.COUNTER + 4 * len(Counter):
+            return "counter", Counter((address - Reg.COUNTER) // 4)
+        if address >= CONN_BASE:
+            c, offset = divmod(address - CONN_BASE, CONN_STRIDE)
+            if c < self.connections and offset in ConnReg._value2member_map_:
+                reg = ConnReg(offset)
+                return ("setup" if reg in SETUP_MASKS else "conn_ro"), (c, reg)
+        return None, None
+
+    def expected_write_response(self, address, data, strobe):
+        """The response a write must get, or a set of allowed responses."""
+        kind, key = self.decode(address)
+        if kind is None:
+            return {Resp.SLVERR}
+        if kind == "command":
+            if strobe != 0xF:
+                return {Resp.SLVERR}
+            opcode, c = data & 0xF, data >> 8 & 0x1F
+            if opcode == Opcode.OPEN:
+                ok = c < self.connections and not self.conns[c].established
+                return {Resp.OKAY if ok else Resp.SLVERR}
+            return {Resp.OKAY if opcode == Opcode.COUNTER_CLEAR else Resp.SLVERR}
+        if kind == "setup":
+            c, _ = key
+            if self.conns[c].established:
+                # A write without strobes to a setup register of an open connection meets two rules.
+                return {Resp.OKAY, Resp.SLVERR} if strobe == 0 else {Resp.SLVERR}
+        return {Resp.OKAY}
+
+    def csr_write(self, cycle, address, data, strobe, resp):
+        """A write whose BVALID is first asserted in this cycle."""
+        allowed = self.expected_write_response(address, data, strobe)
+        if resp not in allowed:
+            self.error(f"write {address:#05x} <= {data:#010x} strobe {strobe:#x} answered {resp}, expected {sorted(allowed)}")
+        kind, key = self.decode(address)
+        self.notify("csr_write", (address, data, strobe, resp))
+        if kind is None or Resp.SLVERR in allowed and len(allowed) == 1:
+            return
+        mask = strobe_mask(strobe)
+        if kind == "rw":
+            self.regs[key] = (self.regs[key] & ~mask | data & mask) & GLOBAL_MASKS[key]
+        elif kind == "w1c":
+            self.irq_status &= ~(data & mask & 0xF)
+            self.irq_history.set(cycle, self.irq_status)
+        elif kind == "setup":
+            c, reg = key
+            if not self.conns[c].established:
+                old = self.conns[c].setup[reg]
+                self.conns[c].setup[reg] = (old & ~mask | data & mask) & SETUP_MASKS[reg]
+        elif kind == "command":
+            opcode, c = data & 0xF, data >> 8 & 0x1F
+            if opcode == Opcode.OPEN:
+                self.open(c, cycle)
+            elif opcode == Opcode.COUNTER_CLEAR:
+                self.counters = [0] * len(Counter)
+
+    def open(self, c, cycle):
+        conn = self.conns[c]
+        conn.established = True
+        conn.generation = (conn.generation + 1) & 3
+        conn.open_cycle = cycle
+        conn.clear_state(cycle + 1)
+        start = conn.setup[ConnReg.SND_START]
+        conn.snd_una = conn.snd_nxt = conn.snd_gnt = start
+        conn.rcv_nxt = conn.setup[ConnReg.RCV_START]
+        conn.snd_wnd = (conn.setup[ConnReg.SND_WINDOW] & 0xFFFF) << conn.scale
+        conn.wl1 = (conn.rcv_nxt - 1) & MASK32
+        conn.wl2 = start
+        conn.rcv_history = History(cycle + 1, conn.rcv_nxt)
+        conn.edge_history = History(cycle + 1, (conn.snd_una, conn.snd_wnd))
+        conn.pending_history = History(cycle + 1, PENDING_CLEAR)
+        conn.last_grant_low = cycle + 1
+        self.notify("open", c)
+
+    def read_value(self, address, sample_cycle):
+        """(value, response, exact): exact is False where the value moves with traffic at times the model does not fix."""
+        kind, key = self.decode(address)
+        if kind is None:
+            return 0, Resp.SLVERR, True
+        settled = self.settled(sample_cycle)
+        if kind == "ro":
+            if key == Reg.ID:
+                return ID_VALUE, Resp.OKAY, True
+            if key == Reg.CONFIG:
+                log2 = self.send_buffer.bit_length() - 1
+                return self.connections | log2 << 8 | DESCRIPTORS << 16 | VERDICTS << 24, Resp.OKAY, True
+            return (sample_cycle - self.release_cycle) & 0xFFFF, Resp.OKAY, True
+        if kind == "rw":
+            return self.regs[key], Resp.OKAY, True
+        if kind == "w1c":
+            return self.irq_status, Resp.OKAY, settled
+        if kind == "command":
+            return 0, Resp.OKAY, True
+        if kind == "counter":
+            return self.counters[key], Resp.OKAY, settled
+        c, reg = key
+        conn = self.conns[c]
+        if kind == "setup":
+            return conn.setup[reg], Resp.OKAY, True
+        values = {
+            ConnReg.STATE: conn.state_word(),
+            ConnReg.SND_UNA: conn.snd_una,
+            ConnReg.SND_NXT: conn.snd_nxt,
+            ConnReg.SND_GNT: conn.snd_gnt,
+            ConnReg.RCV_NXT: conn.rcv_nxt,
+            ConnReg.SND_WND: conn.snd_wnd,
+        }
+        return values[reg], Resp.OKAY, settled
+
+    def settled(self, cycle):
+        return cycle - self.last_activity >= SETTLE and not self.outstanding()
+
+    def irq_expected(self):
+        return int(bool(self.irq_status & self.regs[Reg.IRQ_ENABLE]))
+
+    # MESSAGE INPUT
+
+    def message_cycle(self, cycle, valid, ready, data=0, user=0, last=0, conn_ready=0):
+        """One cycle of the message input outside reset; conn_ready is the sampled o_conn_ready vector."""
+        if self.input_state == "message" and not ready:
+            self.error(f"o_msg_tready low inside {self.current.describe()}")
+        low = self.spec_held_low()
+        if low >= VERDICTS and ready:
+            self.error(f"o_msg_tready high with {low} speculative messages awaiting verdicts")
+        if not ready and self.input_state != "message" and self.spec_held_high(cycle) < VERDICTS:
+            self.error("o_msg_tready low with the verdict queue not full")
+        transfer = valid and ready
+        if transfer:
+            self.active()
+        if self.input_state == "message":
+            m = self.current
+            if not transfer:
+                self._drop(m, Counter.MSG_DROP_GAP, cycle)
+                self.input_state = "discard"
+                return
+            k = len(m.payload) // BEAT_BYTES
+            expected_last = k == m.beats - 1
+            m.payload += beat_bytes(data, min(BEAT_BYTES, m.length - BEAT_BYTES * k))
+            if expected_last and last:
+                self._accept(m, cycle)
+                self.input_state = "idle"
+            elif expected_last:
+                self._drop(m, Counter.MSG_DROP_LONG, cycle)
+                self.input_state = "discard"
+            elif last:
+                self._drop(m, Counter.MSG_DROP_SHORT, cycle)
+                self.input_state = "idle"
+            return
+        if not transfer:
+            return
+        if self.input_state == "discard":
+            if last:
+                self.input_state = "idle"
+            return
+        self._first_beat(cycle, data, user, last, conn_ready)
+
+    def _first_beat(self, cycle, data, user, last, conn_ready):
+        length = user & 0x1FF
+        c = user >> 9 & 0x1F
+        spec = bool(user >> 14 & 1)
+        verdict_index = None
+        if spec:
+            verdict_index = len(self.spec_entries)
+            self.spec_entries.append(None)
+            self.spec_first_cycles.append(cycle)
+        reason = None
+        if length == 0 or length > MAX_MESSAGE_BYTES:
+            reason = Counter.MSG_DROP_LENGTH
+        elif c >= self.connections or not self.conns[c].established:
+            reason = Counter.MSG_DROP_CONN
+        else:
+            self.check_conn_ready(c, cycle, conn_ready >> c & 1, strict=True)
+            if not conn_ready >> c & 1:
+                reason = Counter.MSG_DROP_ROOM
+        if reason is not None:
+            self.count(reason)
+            self.irq(Irq.MSG_DROPPED)
+            self.notify("first_beat_drop", (c, length, spec, reason))
+            self.input_state = "idle" if last else "discard"
+            return
+        conn = self.conns[c]
+        self.serial += 1
+        m = Message(self.serial, c, conn.generation, length, spec, cycle, verdict_index)
+        m.payload += beat_bytes(data, min(BEAT_BYTES, length))
+        if spec:
+            self.spec_entries[verdict_index] = m
+        conn.messages.append(m)
+        conn.buffer.append(m)
+        self.messages.append(m)
+        self.notify("first_beat", m)
+        if m.beats == 1:
+            if last:
+                self._accept(m, cycle)
+            else:
+                self._drop(m, Counter.MSG_DROP_LONG, cycle)
+                self.input_state = "discard"
+                return
+            self.input_state = "idle"
+        elif last:
+            self._drop(m, Counter.MSG_DROP_SHORT, cycle)
+            self.input_state = "idle"
+        else:
+            self.current = m
+            self.input_state = "message"
+
+    def _accept(self, m, cycle):
+        m.state = ACCEPTED
+        self.count(Counter.MSG_ACCEPTED)
+        self.notify("accepted", m)
+
+    def _drop(self, m, reason, cycle):
+        m.state = DROPPED
+        m.drop_reason = reason
+        m.drop_cycle = cycle
+        m.release_cycle = cycle + 1
+        self.count(reason)
+        self.irq(Irq.MSG_DROPPED)
+        self.current = None
+        self.notify("dropped", m)
+
+    # SEND-BUFFER ROOM
+
+    def _buffer_use(self, c, cycle):
+        """Lower and upper bounds of (words, descriptors) held in the send buffer of c, as o_conn_ready sees them."""
+        conn = self.conns[c]
+        low_words = low_desc = high_words = high_desc = 0
+        freed_prefix = True
+        for m in conn.buffer:
+            if m.first_cycle > cycle - 1:
+                break
+            held = m.release_cycle is None or m.release_cycle > cycle
+            if held:
+                low_words += m.words
+                low_desc += 1
+            surely_free = m.release_cycle is not None and m.release_cycle + RX_LAG + RELEASE_LAG <= cycle
+            freed_prefix = freed_prefix and surely_free
+            if not freed_prefix:
+                high_words += m.words
+                high_desc += 1
+        return low_words, low_desc, high_words, high_desc
+
+    def conn_ready_bounds(self, c, cycle):
+        """(must be low, must be high) for o_conn_ready[c] in this cycle."""
+        conn = self.conns[c]
+        if c >= self.connections:
+            return True, False
+        if not conn.established:
+            return conn.open_cycle is None or cycle > conn.open_cycle + 2, False
+        if cycle <= conn.open_cycle + 2:
+            return False, False
+        low_words, low_desc, high_words, high_desc = self._buffer_use(c, cycle)
+        must_low = self.buffer_words - low_words < 16 or low_desc >= DESCRIPTORS
+        must_high = self.buffer_words - high_words >= 16 and high_desc < DESCRIPTORS
+        return must_low, must_high
+
+    def check_conn_ready(self, c, cycle, bit, strict=False):
+        must_low, must_high = self.conn_ready_bounds(c, cycle)
+        if bit and must_low:
+            self.error(f"o_conn_ready[{c}] high without room or not established")
+        elif not bit and must_high:
+            self.error(f"o_conn_ready[{c}] low with room on an established connection")
+
+    def check_conn_ready_vector(self, cycle, vector):
+        for c in range(self.connections):
+            self.check_conn_ready(c, cycle, vector >> c & 1)
+        if vector >> self.connections:
+            self.error(f"o_conn_ready has bits above CONNECTIONS: {vector:#x}")
+
+    # VERDICTS
+
+    def spec_held_low(self):
+        return len(self.spec_entries) - self.verdicts_in
+
+    def spec_held_high(self, cycle):
+        """Speculative messages that may still hold a verdict queue entry, under any reading of their end."""
+        held = self.spec_held_low()
+        for index in range(self.verdicts_in):
+            m = self.spec_entries[index]
+            if m is None:
+                verdict_cycle = self.verdict_log[index][0]
+                if verdict_cycle + 1 + RELEASE_LAG > cycle:
+                    held += 1
+            elif m.end_cycle is None or m.end_cycle + RELEASE_LAG > cycle or m.end == SENT:
+                held += 1
+        return held
+
+    def verdict_cycle(self, cycle, valid, ready, passed):
+        expected_ready = len(self.spec_entries) > self.verdicts_in
+        if ready != expected_ready:
+            self.error(f"o_verdict_ready {ready} with {self.spec_held_low()} speculative first beats without a verdict")
+        if not (valid and ready):
+            return
+        self.active()
+        if self.verdicts_in >= len(self.spec_entries):
+            self.error("verdict transferred with no speculative first beat waiting for it")
+            return
+        index = self.verdicts_in
+        self.verdicts_in += 1
+        self.verdict_log.append((cycle, bool(passed)))
+        self.count(Counter.VERDICT_PASS if passed else Counter.VERDICT_CANCEL)
+        m = self.spec_entries[index]
+        self.notify("verdict", (index, m, bool(passed)))
+        if m is None:
+            return
+        m.verdict = bool(passed)
+        m.verdict_cycle = cycle
+
+    # MESSAGE ENDS
+
+    def _end(self, m, end, cycle):
+        m.end = end
+        m.end_cycle = cycle
+        if end in (CANCELLED, DISCARDED):
+            m.release_cycle = cycle + 1
+        conn = self.conns[m.conn]
+        if end != SENT and m in conn.messages:
+            conn.messages.remove(m)
+        self.notify("end", m)
+
+    # TRANSMIT FRAMES
+
+    def host_tx_frame(self, cycle, data):
+        """A host frame whose last beat entered on the host transmit input in this cycle."""
+        self.active()
+        if beats(len(data)) > HOST_TX_BEATS:
+            self.notify("host_tx_discarded", data)
+            return
+        self.host_tx.append(HostFrame(data, cycle + 1))
+
+    def tx_frame(self, first_cycle, last_offer_cycle, end_cycle, data, abort):
+        """A frame on the MAC transmit stream, reported in the cycle of its last transfer."""
+        self.active()
+        data = bytes(data)
+        if self.host_tx and self.host_tx[0].data == data:
+            host = self.host_tx.popleft()
+            self.count(Counter.TX_HOST_FRAMES)
+            if first_cycle < host.ready_cycle:
+                self.error(f"host frame started in cycle {first_cycle} before its last beat was buffered")
+            if abort:
+                self.error("host frame ended with the abort mark")
+                self.count(Counter.TX_ABORTED_FRAMES)
+            self.notify("tx_host", data)
+            return
+        segment = parse_segment(data)
+        conn = self._match_tx(segment) if segment is not None else None
+        if conn is None:
+            expected = f", next host frame has {len(self.host_tx[0].data)} bytes" if self.host_tx else ""
+            self.error(f"frame of {len(data)} bytes in cycle {first_cycle} matches no host frame and no connection{expected}")
+            return
+        if len(data) != HEADER_BYTES + segment.payload_length:
+            self.error(f"frame has {len(data)} bytes for an IP total length of {segment.total_length}")
+        if segment.payload_length == 0 and segment.total_length == 40:
+            self._pure_ack(conn, segment, data, first_cycle, end_cycle, abort)
+        else:
+            self._message_frame(conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort)
+
+    def _match_tx(self, segment):
+        for conn in self.conns:
+            if (
+                conn.established
+                and segment.destination_ip == conn.remote_ip
+                and segment.destination_port == conn.remote_port
+                and segment.source_port == conn.local_port
+            ):
+                return conn
+        return None
+
+    def expected_frame(self, conn, seq, ack, payload):
+        return build_segment(
+            destination_mac=conn.remote_mac,
+            source_mac=self.local_mac,
+            source_ip=self.local_ip,
+            destination_ip=conn.remote_ip,
+            source_port=conn.local_port,
+            destination_port=conn.remote_port,
+            seq=seq,
+            ack=ack,
+            window=conn.rcv_window,
+            payload=payload,
+            tos=self.tos,
+            ttl=self.ttl,
+        )
+
+    def _check_header(self, conn, data, segment, seq, payload, abort, what):
+        """Compare every header field with the frame the model builds; checksums only for frames that end good."""
+        expected = self.expected_frame(conn, seq, segment.ack, payload)
+        got = bytes(data)
+        if abort:
+            expected = expected[:24] + got[24:26] + expected[26:50] + got[50:52] + expected[52:HEADER_BYTES]
+            got = got[:HEADER_BYTES]
+        if got != expected:
+            fields = [i for i in range(min(len(got), len(expected))) if got[i] != expected[i]]
+            self.error(
+                f"{what} on connection {conn.index}: bytes differ from the model's frame at offsets {fields[:12]}"
+                f" (lengths {len(got)} and {len(expected)})"
+            )
+            return False
+        return True
+
+    def _check_ack(self, conn, segment, low, first_cycle, what):
+        ack = segment.ack
+        high = first_cycle - GRANT_LEAD
+        allowed = conn.rcv_history.between(low - RX_LAG, high)
+        if ack not in allowed:
+            self.error(
+                f"{what} on connection {conn.index} carries ack {ack:#010x}, rcv_nxt held {[hex(v) for v in allowed]}"
+                f" from cycle {low - RX_LAG} to {high}"
+            )
+        elif conn.last_ack is not None and seq_diff(ack, conn.last_ack) < 0:
+            self.error(f"{what} on connection {conn.index} carries ack {ack:#010x} below the last one {conn.last_ack:#010x}")
+        conn.last_ack = ack
+
+    def _pure_ack(self, conn, segment, data, first_cycle, end_cycle, abort):
+        self.count(Counter.TX_ACK_FRAMES)
+        what = f"pure ACK in cycle {first_cycle}"
+        if abort:
+            self.count(Counter.TX_ABORTED_FRAMES)
+            self.error(f"{what} on connection {conn.index} ended with the abort mark")
+        low = conn.last_grant_low
+        states = conn.pending_history.between(low, first_cycle - GRANT_LEAD)
+        if PENDING_SET not in states and PENDING_MAYBE not in states:
+            self.error(f"{what} on connection {conn.index} without a pending ACK")
+        if segment.seq != conn.snd_gnt:
+            self.error(f"{what} on connection {conn.index} carries seq {segment.seq:#010x}, snd_gnt {conn.snd_gnt:#010x}")
+        self._check_header(conn, data, segment, conn.snd_gnt, b"", abort, what)
+        self._check_ack(conn, segment, low, first_cycle, what)
+        conn.last_grant_low = max(conn.last_grant_low, low)
+        if not abort:
+            self._clear_pending(conn, end_cycle, segment.ack)
+        self.notify("tx_ack", (conn.index, segment))
+
+    def earliest_start(self, m):
+        n = m.beats
+        fb = beats(HEADER_BYTES + m.length)
+        ordinary = m.first_cycle + max(4, n)
+        if not m.spec:
+            return ordinary
+        speculative = m.first_cycle + max(4, n, self.verdict_latency + 2 - fb)
+        if m.verdict:
+            return min(speculative, max(ordinary, m.verdict_cycle + 1 + GRANT_LEAD))
+        return speculative
+
+    def _frame_options(self, conn, segment, first_cycle, abort):
+        """Messages of the connection this frame can belong to, in message order."""
+        length = segment.payload_length
+        options = []
+        for m in conn.messages:
+            if m.end is not None:
+                continue
+            fits = m.length == length and first_cycle >= self.earliest_start(m)
+            if m.state == DROPPED:
+                if fits and abort and m.frames == []:
+                    options.append(m)
+                continue
+            if fits and bytes(segment.payload) == bytes(m.payload[:length]):
+                options.append(m)
+            cancelled = m.spec and m.verdict is False and m.verdict_cycle + 1 <= first_cycle - GRANT_LEAD + 1
+            if not cancelled:
+                break
+        return options
+
+    def _skip(self, conn, m, first_cycle):
+        """A message left behind by a later frame: removed before any frame of its own."""
+        if m.state == DROPPED:
+            if not m.frames:
+                self.count(Counter.MSG_DROPPED_HEAD)
+            self._end(m, DISCARDED, first_cycle)
+        elif m.spec and m.verdict is False:
+            self.count(Counter.MSG_CANCELLED)
+            self._end(m, CANCELLED, first_cycle)
+        else:
+            self.error(f"frame in cycle {first_cycle} passes over {m.describe()}")
+            self._end(m, DISCARDED, first_cycle)
+
+    def _message_frame(self, conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
+        self.count(Counter.TX_MESSAGE_FRAMES)
+        if abort:
+            self.count(Counter.TX_ABORTED_FRAMES)
+        what = f"message frame in cycle {first_cycle}"
+        options = self._frame_options(conn, segment, first_cycle, abort)
+        if not options:
+            heads = [m.describe() + f" {m.state}" for m in conn.messages[:3]]
+            self.error(
+                f"{what} of {segment.payload_length} bytes on connection {conn.index} matches no waiting message; "
+                f"next: {heads}"
+            )
+            return
+        # The first message whose abort rule agrees with the mark owns the frame.
+        m = next((m for m in options if self._expected_abort(m, last_offer_cycle) == bool(abort)), options[0])
+        for earlier in list(conn.messages):
+            if earlier is m:
+                break
+            if earlier.end is None:
+                self._skip(conn, earlier, first_cycle)
+        m.frames.append((first_cycle, abort))
+        what = f"{what} of {m.describe()}"
+
+        if segment.seq != conn.snd_gnt:
+            self.error(f"{what} carries seq {segment.seq:#010x}, snd_gnt {conn.snd_gnt:#010x}")
+        payload = segment.payload if m.state == DROPPED else bytes(m.payload)
+        self._check_header(conn, data, segment, conn.snd_gnt, payload, abort, what)
+        self._check_ack(conn, segment, m.first_cycle, first_cycle, what)
+        self._check_window(conn, m, first_cycle, what)
+        conn.last_grant_low = max(conn.last_grant_low, m.first_cycle)
+
+        expected_abort = self._expected_abort(m, last_offer_cycle)
+        if m.state == ARRIVING and not m.spec:
+            self.error(f"{what} ended before the message's last beat arrived")
+        if bool(abort) != expected_abort:
+            known = "known" if m.verdict_known(last_offer_cycle) else "not known"
+            self.error(
+                f"{what} abort mark {int(abort)}, expected {int(expected_abort)} "
+                f"(last beat first valid in cycle {last_offer_cycle}, verdict {m.verdict} {known})"
+            )
+        self.notify("tx_message", (m, segment, bool(abort), first_cycle, last_offer_cycle))
+
+        if not abort:
+            m.seq = conn.snd_gnt
+            conn.snd_gnt = conn.snd_nxt = (conn.snd_nxt + m.length) & MASK32
+            conn.sent_bytes += m.payload
+            m.state = SENT
+            self._end(m, SENT, end_cycle)
+            conn.messages.remove(m)
+            self._clear_pending(conn, end_cycle, segment.ack)
+            return
+        if m.state == DROPPED:
+            self._end(m, DISCARDED, end_cycle)
+        elif m.spec and m.verdict_known(last_offer_cycle) and m.verdict is False:
+            self.count(Counter.MSG_CANCELLED)
+            self._end(m, CANCELLED, end_cycle)
+        elif m.spec:
+            m.late += 1
+            self.count(Counter.LATE_VERDICT)
+            self.irq(Irq.LATE_VERDICT)
+            if m.verdict is False:
+                # The cancel arrived during the stall of the last beat, after the mark was decided.
+                self.count(Counter.MSG_CANCELLED)
+                self._end(m, CANCELLED, end_cycle)
+
+    def _expected_abort(self, m, last_offer_cycle):
+        if m.state == DROPPED:
+            return True
+        if m.spec:
+            return not (m.verdict_known(last_offer_cycle) and m.verdict)
+        return False
+
+    def _check_window(self, conn, m, first_cycle, what):
+        end = (conn.snd_gnt + m.length) & MASK32
+        edges = conn.edge_history.between(m.first_cycle - RX_LAG, first_cycle - GRANT_LEAD)
+        if not any(((end - una) & MASK32) <= wnd for una, wnd in edges):
+            self.error(f"{what} ends at {end:#010x}, beyond every window the engine could have seen: {edges[-4:]}")
+
+    def _clear_pending(self, conn, end_cycle, ack):
+        values = conn.rcv_history.between(end_cycle - RX_LAG, end_cycle)
+        if ack not in values or conn.pending == PENDING_CLEAR:
+            return
+        recent = conn.pending_set_cycle is not None and conn.pending_set_cycle >= end_cycle - RX_LAG
+        state = PENDING_MAYBE if recent or len(values) > 1 else PENDING_CLEAR
+        conn.pending_history.set(end_cycle + 1, state)
+
+    def _set_pending(self, conn, cycle):
+        conn.pending_set_cycle = cycle
+        conn.pending_history.set(cycle, PENDING_SET)
+
+    # RECEIVE
+
+    def classify(self, data):
+        """The connection a received frame belongs to, or None for the host stream."""
+        segment = parse_segment(data)
+        if segment is None or segment.destination_mac != self.local_mac:
+            return None, segment
+        if segment.destination_ip != self.local_ip or segment.flags_fragment & (IP_FLAG_MF | IP_FRAGMENT_MASK):
+            return None, segment
+        if segment.data_offset != 5:
+            return None, segment
+        for conn in self.conns:
+            if (
+                conn.established
+                and segment.source_ip == conn.remote_ip
+                and segment.source_port == conn.remote_port
+                and segment.destination_port == conn.local_port
+            ):
+                return conn, segment
+        return None, segment
+
+    def _fifo_bounds(self, fifo, cycle):
+        """Bounds of (words, frames) held in a receive FIFO at the first beat of a frame in this cycle."""
+        used_low = used_high = count_low = count_high = 0
+        prefix_free = -1  # cycle by which every earlier frame has surely left, None while unknown
+        for s in fifo:
+            if s.first_cycle >= cycle:
+                continue
+            if s.delivers:
+                free_at = None if s.done_cycle is None else s.done_cycle + 2
+                held_low = s.start_cycle is None or s.start_cycle >= cycle
+            else:
+                # A frame that delivers nothing leaves when it reaches the head of its FIFO.
+                free_at = None if prefix_free is None else max(prefix_free, s.last_cycle) + RELEASE_LAG
+                held_low = s.last_cycle >= cycle
+            prefix_free = None if prefix_free is None or free_at is None else max(prefix_free, free_at)
+            if held_low:
+                used_low += s.words_low
+                count_low += s.words_low > 0
+            if free_at is None or free_at > cycle:
+                used_high += s.words_high
+                count_high += 1
+        return used_low, used_high, count_low, count_high
+
+    def _fifo_room(self, fifo, cycle, capacity_words, capacity_frames, need_low, need_high):
+        """True to store, False to drop, None when the bounds leave both open."""
+        used_low, used_high, count_low, count_high = self._fifo_bounds(fifo, cycle)
+        if capacity_words - used_high >= need_high and count_high < capacity_frames:
+            return True
+        if capacity_words - used_low < need_low or count_low >= capacity_frames:
+            return False
+        return None
+
+    def app_room(self, cycle):
+        return self._fifo_room(
+            self.app_fifo, cycle, APP_FIFO_WORDS, APP_FIFO_SEGMENTS, LARGEST_PAYLOAD_WORDS, LARGEST_FRAME_WORDS
+        )
+
+    def host_room(self, cycle):
+        return self._fifo_room(self.host_fifo, cycle, HOST_RX_FIFO_WORDS, 1 << 30, LARGEST_FRAME_WORDS, LARGEST_FRAME_WORDS)
+
+    def fifo_use_high(self, which, cycle):
+        """Upper bounds of (words, frames) held in a receive FIFO, for a source that must not overfill it."""
+        _, used_high, _, count_high = self._fifo_bounds(self.app_fifo if which == "app" else self.host_fifo, cycle + 1)
+        return used_high, count_high
+
+    def _prune(self, fifo):
+        while fifo and fifo[0].done_cycle is not None and fifo[0].done_cycle + 4 * SETTLE < self.cycle:
+            if not fifo[0].delivers and len(fifo) > 1 and fifo[1].done_cycle is None:
+                break
+            fifo.pop(0)
+
+    def rx_frame(self, first_cycle, last_cycle, data, fcs_bad):
+        """A frame on the MAC receive input, reported at its last beat."""
+        self.active()
+        data = bytes(data)
+        self.count(Counter.RX_FRAMES)
+        if fcs_bad:
+            self.count(Counter.RX_BAD_FCS)
+            self.irq(Irq.RX_ERROR)
+        conn, segment = self.classify(data)
+        if conn is None:
+            self._rx_host(first_cycle, last_cycle, data, fcs_bad)
+            return
+        self.count(Counter.RX_APP_SEGMENTS)
+        self._prune(self.app_fifo)
+        room = self.app_room(first_cycle)
+        if room is None:
+            self.error(f"testbench: app FIFO room for the segment in cycle {first_cycle} is not decided by the bounds")
+            room = True
+        visible = last_cycle + 1
+        good = segment.ip_checksum_good and segment.tcp_checksum_good and not fcs_bad
+        if not (segment.ip_checksum_good and segment.tcp_checksum_good) and not fcs_bad:
+            self.count(Counter.RX_BAD_CHECKSUM)
+            self.irq(Irq.RX_ERROR)
+        if not room:
+            self.count(Counter.RX_DROP_APP_ROOM)
+            self.irq(Irq.RX_ROOM)
+            self.notify("rx_drop_app", (conn.index, segment))
+            if good and not segment.flags & (TCP_SYN | TCP_RST):
+                self._rx_ack(conn, segment, visible)
+                self._set_pending(conn, visible)
+            return
+        stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(len(data)), False)
+        self.app_fifo.append(stored)
+        delivered = b""
+        if good and not segment.flags & (TCP_SYN | TCP_RST):
+            if self._rx_ack(conn, segment, visible):
+                delivered = self._rx_data(conn, segment, visible)
+            else:
+                self._set_pending(conn, visible)
+        if delivered:
+            stored.delivers = True
+            self.app_expected.append(ExpectedPacket(conn.index, delivered, last_cycle, stored))
+        else:
+            stored.done_cycle = last_cycle
+        self.notify("rx_segment", (conn.index, segment, good, delivered))
+
+    def _rx_ack(self, conn, segment, visible):
+        """ACK and window step; False when the segment is ignored for an ACK above snd_nxt."""
+        if not segment.flags & TCP_ACK:
+            return True
+        ack = segment.ack
+        if seq_diff(ack, conn.snd_nxt) > 0:
+            self.notify("ack_above", (conn.index, ack))
+            return False
+        if seq_diff(ack, conn.snd_una) > 0:
+            conn.snd_una = ack
+            self.count(Counter.ACKS)
+            for m in list(conn.buffer):
+                if m.end in (SENT,) and seq_diff(ack, (m.seq + m.length) & MASK32) >= 0:
+                    m.end = ACKED
+                    m.end_cycle = visible
+                    m.release_cycle = visible
+                    self.notify("acked", m)
+        if seq_diff(ack, conn.snd_una) >= 0:
+            if seq_diff(conn.wl1, segment.seq) < 0 or conn.wl1 == segment.seq and seq_diff(conn.wl2, ack) <= 0:
+                conn.snd_wnd = segment.window << conn.scale
+                conn.wl1 = segment.seq
+                conn.wl2 = ack
+        conn.edge_history.set(visible, (conn.snd_una, conn.snd_wnd))
+        self._trim_buffer(conn)
+        return True
+
+    def _trim_buffer(self, conn):
+        while conn.buffer and conn.buffer[0].release_cycle is not None and conn.buffer[0].release_cycle + 4 * SETTLE < self.cycle:
+            conn.buffer.pop(0)
+
+    def _rx_data(self, conn, segment, visible):
+        p = segment.payload_length
+        r = conn.rcv_nxt
+        start = seq_diff(segment.seq, r)
+        delivered = b""
+        if p == 0:
+            if start != 0:
+                self._set_pending(conn, visible)
+            return delivered
+        if start == 0:
+            delivered = segment.payload
+            self.count(Counter.RX_DELIVERED)
+        elif start < 0 < start + p:
+            delivered = segment.payload[-start:]
+            self.count(Counter.RX_DELIVERED)
+            self.count(Counter.RX_TRIMMED)
+        elif start + p <= 0:
+            self.count(Counter.RX_OLD)
+        else:
+            self.count(Counter.RX_OUT_OF_ORDER)
+        if delivered:
+            conn.rcv_nxt = (segment.seq + p) & MASK32
+            conn.rcv_history.set(visible, conn.rcv_nxt)
+        self._set_pending(conn, visible)
+        return delivered
+
+    def _rx_host(self, first_cycle, last_cycle, data, fcs_bad):
+        self._prune(self.host_fifo)
+        room = self.host_room(first_cycle)
+        if room is None:
+            self.error(f"testbench: host FIFO room for the frame in cycle {first_cycle} is not decided by the bounds")
+            room = True
+        if not room:
+            self.count(Counter.RX_DROP_HOST_ROOM)
+            self.irq(Irq.RX_ROOM)
+            self.notify("rx_drop_host", data)
+            return
+        stored = StoredSegment(first_cycle, last_cycle, words(len(data)), words(len(data)), True)
+        self.host_fifo.append(stored)
+        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=bool(fcs_bad)))
+        self.notify("rx_host", data)
+
+    # RECEIVE OUTPUTS
+
+    def app_first_beat(self, cycle):
+        for packet in self.app_expected:
+            if packet.stored.start_cycle is None:
+                packet.stored.start_cycle = cycle
+                return packet
+        return None
+
+    def app_packet(self, first_cycle, end_cycle, conn, data):
+        self.active()
+        if not self.app_expected:
+            self.error(f"app packet of {len(data)} bytes for connection {conn} with none expected")
+            return None
+        packet = self.app_expected.popleft()
+        packet.stored.done_cycle = end_cycle
+        if packet.conn != conn or packet.data != bytes(data):
+            self.error(
+                f"app packet for connection {conn} of {len(data)} bytes, expected connection {packet.conn} "
+                f"with {len(packet.data)} bytes{'' if packet.conn != conn else ' (bytes differ)'}"
+            )
+        self.notify("app", packet)
+        return packet
+
+    def host_first_beat(self, cycle):
+        for packet in self.host_expected:
+            if packet.stored.start_cycle is None:
+                packet.stored.start_cycle = cycle
+                return packet
+        return None
+
+    def host_rx_frame(self, first_cycle, end_cycle, data):
+        self.active()
+        data = bytes(data)
+        while self.host_expected and self.host_expected[0].optional and self.host_expected[0].data != data:
+            skipped = self.host_expected.popleft()
+            skipped.stored.done_cycle = end_cycle
+        if not self.host_expected:
+            self.error(f"host frame of {len(data)} bytes with none expected")
+            return
+        packet = self.host_expected.popleft()
+        packet.stored.done_cycle = end_cycle
+        self.count(Counter.RX_HOST_FRAMES)
+        if packet.data != data:
+            self.error(f"host frame of {len(data)} bytes differs from the expected frame of {len(packet.data)} bytes")
+        self.notify("host_rx", packet)
+
+    # QUIET POINTS AND THE END OF A TEST
+
+    def outstanding(self):
+        """What the model still waits for; empty when the engine should be idle."""
+        waits = []
+        if self.input_state == "message":
+            waits.append("message input inside a message")
+        if self.spec_held_low():
+            waits.append(f"{self.spec_held_low()} verdicts")
+        for conn in self.conns:
+            if not conn.established:
+                continue
+            for m in conn.messages:
+                if m.state == ACCEPTED and m.end is None and not (m.spec and m.verdict is False):
+                    waits.append(f"unsent {m.describe()}")
+                    break
+            if conn.pending == PENDING_SET:
+                waits.append(f"pending ACK of connection {conn.index}")
+        if self.app_expected:
+            waits.append(f"{len(self.app_expected)} app packets")
+        if any(not p.optional for p in self.host_expected):
+            waits.append(f"{len(self.host_expected)} host receive frames")
+        if self.host_tx:
+            waits.append(f"{len(self.host_tx)} host transmit frames")
+        return waits
+
+    def window_blocked(self, conn):
+        """True when the oldest unsent message of the connection does not fit the peer's window."""
+        for m in conn.messages:
+            if m.state == ACCEPTED and m.end is None:
+                return seq_diff((conn.snd_gnt + m.length) & MASK32, conn.snd_una) > conn.snd_wnd
+        return False
+
+    def settle(self):
+        """Resolve what only a quiet engine can show: dropped or cancelled messages that never got a frame."""
+        for conn in self.conns:
+            for m in list(conn.messages):
+                if m.end is not None:
+                    continue
+                if m.state == DROPPED:
+                    if not m.frames:
+                        self.count(Counter.MSG_DROPPED_HEAD)
+                    self._end(m, DISCARDED, self.cycle)
+                elif m.spec and m.verdict is False:
+                    self.count(Counter.MSG_CANCELLED)
+                    self._end(m, CANCELLED, self.cycle)
+        while self.host_expected and self.host_expected[0].optional:
+            self.host_expected.popleft().stored.done_cycle = self.cycle
+        for conn in self.conns:
+            if conn.pending == PENDING_MAYBE:
+                conn.pending_history.set(self.cycle, PENDING_CLEAR)
+
+    def finish(self):
+        """End-of-test checks on a quiet engine."""
+        self.settle()
+        for reason in self.outstanding():
+            self.error(f"at the end of the test the engine still owes: {reason}")
+        for m in self.messages:
+            if m.state == DROPPED:
+                continue
+            if m.end not in (ACKED, CANCELLED):
+                self.error(f"{m.describe()} ends the test {m.end or m.state}, neither acknowledged nor cancelled")
+            if m.spec and m.end == ACKED and m.verdict is not True:
+                self.error(f"{m.describe()} was acknowledged without a pass verdict")
+            if not m.spec and m.end == CANCELLED:
+                self.error(f"{m.describe()} was cancelled without being speculative")
+
+    def expected_stream(self, c):
+        """Bytes of the connection's messages that ended good, in sequence order."""
+        return bytes(self.conns[c].sent_bytes)

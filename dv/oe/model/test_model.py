@@ -1,0 +1,643 @@
+import unittest
+
+from .engine import PENDING_CLEAR, PENDING_SET, EngineModel
+from .packets import (
+    TCP_ACK,
+    TCP_PSH,
+    TCP_RST,
+    build_segment,
+    internet_checksum,
+    keep_count,
+    pad,
+    parse_segment,
+    to_beats,
+)
+from .registers import (
+    ID_VALUE,
+    ConnReg,
+    Counter,
+    Irq,
+    Opcode,
+    Reg,
+    Resp,
+    command,
+    conn_address,
+    counter_address,
+)
+
+LOCAL_MAC = 0x02_00_00_00_00_01
+LOCAL_IP = 0x0A000001
+PEER_MAC = 0x02_00_00_00_00_99
+PEER_IP = 0x0A000063
+SND_START = 0xFFFFFF00
+RCV_START = 0x1000
+
+
+class Bench:
+    """Plays an engine around the model: the tests place every port event in its cycle by hand."""
+
+    def __init__(self, connections=4, send_buffer=2048):
+        self.model = EngineModel(connections, send_buffer)
+        self.model.reset(0)
+        self.cycle = 1
+        self.conn_ready = 0
+        self.verdict_valid = False
+
+    def step(self, beat=None, verdict=None, write=None, ready=1):
+        m = self.model
+        m.begin_cycle(self.cycle)
+        verdict_ready = int(len(m.spec_entries) > m.verdicts_in)
+        m.verdict_cycle(self.cycle, int(verdict is not None), verdict_ready, int(bool(verdict)))
+        if beat is None:
+            m.message_cycle(self.cycle, 0, ready, conn_ready=self.ready_vector())
+        else:
+            data, user, last = beat
+            m.message_cycle(self.cycle, 1, ready, data, user, last, self.ready_vector())
+        if write is not None:
+            address, data, strobe = write
+            resp = sorted(m.expected_write_response(address, data, strobe))[0]
+            m.csr_write(self.cycle, address, data, strobe, resp)
+        self.cycle += 1
+
+    def ready_vector(self):
+        vector = 0
+        for c in range(self.model.connections):
+            _, must_high = self.model.conn_ready_bounds(c, self.cycle)
+            vector |= int(must_high) << c
+        return vector
+
+    def idle_until(self, cycle):
+        while self.cycle < cycle:
+            self.step()
+
+    def write(self, address, data, strobe=0xF):
+        resp = sorted(self.model.expected_write_response(address, data, strobe))
+        self.step(write=(address, data, strobe))
+        return resp
+
+    def setup(self, c, local_port=5000, remote_port=7000, window=0xFFFF, scale=0, rcv_window=0x2000):
+        self.write(Reg.LOCAL_MAC_HI, LOCAL_MAC >> 32)
+        self.write(Reg.LOCAL_MAC_LO, LOCAL_MAC & 0xFFFFFFFF)
+        self.write(Reg.LOCAL_IP, LOCAL_IP)
+        self.write(conn_address(c, ConnReg.REMOTE_MAC_HI), PEER_MAC >> 32)
+        self.write(conn_address(c, ConnReg.REMOTE_MAC_LO), PEER_MAC & 0xFFFFFFFF)
+        self.write(conn_address(c, ConnReg.REMOTE_IP), PEER_IP + c)
+        self.write(conn_address(c, ConnReg.PORTS), (local_port + c) << 16 | remote_port)
+        self.write(conn_address(c, ConnReg.SND_START), SND_START)
+        self.write(conn_address(c, ConnReg.RCV_START), RCV_START)
+        self.write(conn_address(c, ConnReg.SND_WINDOW), window | scale << 16)
+        self.write(conn_address(c, ConnReg.RCV_WINDOW), rcv_window)
+        self.write(Reg.COMMAND, command(Opcode.OPEN, c))
+        self.idle_until(self.cycle + 4)
+
+    def message(self, c, payload, spec=False, gap_before=None, last_on=None):
+        """Send a message beat by beat from the next cycle; returns the cycle of its first beat."""
+        beats = to_beats(payload) or [(0, 0)]
+        user = len(payload) | c << 9 | int(spec) << 14
+        first = self.cycle
+        for k, (data, _) in enumerate(beats):
+            if gap_before == k:
+                self.step()
+            last = int(k == len(beats) - 1) if last_on is None else int(k == last_on)
+            self.step(beat=(data, user if k == 0 else 0, last))
+            if last_on == k:
+                break
+        return first
+
+    def peer_frame(self, c, seq, ack, payload=b"", window=0xFFFF, flags=None, **kw):
+        conn = self.model.conns[c]
+        return pad(
+            build_segment(
+                destination_mac=LOCAL_MAC,
+                source_mac=PEER_MAC,
+                source_ip=conn.remote_ip,
+                destination_ip=LOCAL_IP,
+                source_port=conn.remote_port,
+                destination_port=conn.local_port,
+                seq=seq,
+                ack=ack,
+                window=window,
+                payload=payload,
+                flags=flags,
+                **kw,
+            )
+        )
+
+    def receive(self, data, fcs_bad=False):
+        """A frame on the MAC receive input from the next cycle, one beat per cycle."""
+        first = self.cycle
+        count = -(-len(data) // 16)
+        self.idle_until(self.cycle + count - 1)
+        self.model.begin_cycle(self.cycle)
+        self.model.rx_frame(first, self.cycle, data, fcs_bad)
+        self.step()
+        return first
+
+    def engine_frame(self, c, payload, first, seq=None, ack=None, abort=False, stall=0):
+        """A frame from the engine whose first beat is valid in cycle first; returns its last-offer cycle."""
+        conn = self.model.conns[c]
+        seq = conn.snd_gnt if seq is None else seq
+        ack = conn.rcv_nxt if ack is None else ack
+        data = self.model.expected_frame(conn, seq, ack, payload)
+        count = -(-len(data) // 16)
+        last_offer = first + count - 1
+        end = last_offer + stall
+        self.idle_until(end)
+        self.model.begin_cycle(end)
+        self.model.tx_frame(first, last_offer, end, data, abort)
+        self.step()
+        return last_offer
+
+
+class ModelTest(unittest.TestCase):
+    def assertClean(self, bench):
+        self.assertEqual(bench.model.errors, [], bench.model.errors[:3])
+
+    def assertErrors(self, bench, text):
+        self.assertTrue(any(text in e for e in bench.model.errors), f"no error with '{text}': {bench.model.errors[:4]}")
+
+    # PACKETS
+
+    def test_ip_checksum_of_known_header(self):
+        header = bytes.fromhex("450000730000400040110000c0a80001c0a800c7")
+        self.assertEqual(internet_checksum(header), 0xB861)
+
+    def test_segment_round_trip(self):
+        frame = build_segment(PEER_MAC, LOCAL_MAC, LOCAL_IP, PEER_IP, 5000, 7000, 1, 2, 100, b"abc", tos=3, ttl=9)
+        segment = parse_segment(pad(frame))
+        self.assertEqual(len(frame), 57)
+        self.assertEqual(segment.payload, b"abc")
+        self.assertEqual((segment.tos, segment.ttl, segment.flags), (3, 9, TCP_ACK | TCP_PSH))
+        self.assertTrue(segment.ip_checksum_good and segment.tcp_checksum_good)
+        broken = bytearray(frame)
+        broken[60 - 4] ^= 1
+        self.assertFalse(parse_segment(bytes(broken)).tcp_checksum_good)
+
+    def test_keep_form(self):
+        self.assertEqual(keep_count(0xFFFF), 16)
+        self.assertEqual(keep_count(0x0007), 3)
+        self.assertIsNone(keep_count(0x0005))
+        self.assertEqual(keep_count(0), 0)
+
+    # REGISTERS
+
+    def test_register_reset_values_and_responses(self):
+        bench = Bench()
+        m = bench.model
+        bench.step()
+        self.assertEqual(m.read_value(Reg.ID, 5)[:2], (ID_VALUE, Resp.OKAY))
+        self.assertEqual(m.read_value(Reg.CONFIG, 5)[0], 4 | 11 << 8 | 64 << 16 | 32 << 24)
+        self.assertEqual(m.read_value(Reg.IP_CONFIG, 5)[0], 64)
+        self.assertEqual(m.read_value(Reg.VERDICT_LATENCY, 5)[0], 12)
+        self.assertEqual(m.read_value(0x008, 5)[:2], (0, Resp.SLVERR))
+        self.assertEqual(m.read_value(conn_address(4, 0), 5)[:2], (0, Resp.SLVERR))
+        self.assertEqual(m.read_value(conn_address(3, 0x38), 5)[:2], (0, Resp.SLVERR))
+        self.assertEqual(m.read_value(counter_address(28), 5)[:2], (0, Resp.SLVERR))
+        self.assertEqual(m.read_value(Reg.COMMAND, 5)[:2], (0, Resp.OKAY))
+        self.assertEqual(m.read_value(Reg.TIME, 7)[0], 6)
+        self.assertEqual(bench.write(Reg.ID, 1), [Resp.OKAY])
+        self.assertEqual(bench.write(Reg.COMMAND, command(Opcode.COUNTER_CLEAR), 0x7), [Resp.SLVERR])
+        self.assertEqual(bench.write(Reg.COMMAND, 9), [Resp.SLVERR])
+        self.assertEqual(bench.write(Reg.COMMAND, command(Opcode.OPEN, 4)), [Resp.SLVERR])
+        self.assertEqual(bench.write(Reg.IP_CONFIG, 0x12345678, 0x2), [Resp.OKAY])
+        self.assertEqual(m.read_value(Reg.IP_CONFIG, bench.cycle)[0], 0x5640)
+        self.assertClean(bench)
+
+    def test_open_and_setup_rules(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(1, scale=3, window=0x1000)
+        conn = m.conns[1]
+        self.assertTrue(conn.established)
+        self.assertEqual(conn.generation, 1)
+        self.assertEqual((conn.snd_una, conn.snd_nxt, conn.snd_gnt), (SND_START,) * 3)
+        self.assertEqual(conn.snd_wnd, 0x8000)
+        self.assertEqual(conn.wl1, RCV_START - 1)
+        self.assertEqual(m.read_value(conn_address(1, ConnReg.STATE), bench.cycle)[0], 0x11)
+        self.assertEqual(bench.write(conn_address(1, ConnReg.SND_START), 5), [Resp.SLVERR])
+        self.assertEqual(conn.setup[ConnReg.SND_START], SND_START)
+        self.assertEqual(bench.write(conn_address(1, ConnReg.SND_START), 5, 0), [Resp.OKAY, Resp.SLVERR])
+        self.assertEqual(bench.write(Reg.COMMAND, command(Opcode.OPEN, 1)), [Resp.SLVERR])
+        self.assertEqual(bench.write(conn_address(1, ConnReg.SND_UNA), 5), [Resp.OKAY])
+        self.assertClean(bench)
+
+    def test_irq_status_is_write_one_to_clear(self):
+        bench = Bench()
+        m = bench.model
+        bench.write(Reg.IRQ_ENABLE, 0xFF)
+        self.assertEqual(m.regs[Reg.IRQ_ENABLE], 0xF)
+        bench.message(0, b"x" * 10)
+        self.assertEqual(m.irq_status, 1 << Irq.MSG_DROPPED)
+        self.assertEqual(m.irq_expected(), 1)
+        bench.write(Reg.IRQ_STATUS, 1, 0)
+        self.assertEqual(m.irq_status, 1)
+        bench.write(Reg.IRQ_STATUS, 1)
+        self.assertEqual(m.irq_status, 0)
+        self.assertClean(bench)
+
+    # MESSAGE INPUT
+
+    def test_message_drops_by_reason(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, b"")
+        bench.message(0, bytes(257))
+        bench.message(4, b"a" * 20)
+        bench.message(2, b"a" * 20)
+        bench.message(0, b"b" * 40, gap_before=1)
+        bench.message(0, b"c" * 40, last_on=1)
+        bench.message(0, b"d" * 20, last_on=2)
+        bench.step(beat=(0, 0, 1))
+        bench.conn_ready = 0
+        c = m.counters
+        self.assertEqual(c[Counter.MSG_DROP_LENGTH], 2)
+        self.assertEqual(c[Counter.MSG_DROP_CONN], 2)
+        self.assertEqual(c[Counter.MSG_DROP_GAP], 1)
+        self.assertEqual(c[Counter.MSG_DROP_SHORT], 1)
+        self.assertEqual(c[Counter.MSG_DROP_LONG], 1)
+        self.assertEqual(c[Counter.MSG_ACCEPTED], 0)
+        self.assertEqual(m.input_state, "idle")
+        bench.message(0, b"e" * 33)
+        self.assertEqual(c[Counter.MSG_ACCEPTED], 1)
+        self.assertClean(bench)
+
+    def test_room_drop_follows_conn_ready(self):
+        bench = Bench(send_buffer=2048)
+        m = bench.model
+        bench.setup(0)
+        for _ in range(8):
+            bench.message(0, bytes(256))
+            bench.idle_until(bench.cycle + 1)
+        self.assertEqual(m.conn_ready_bounds(0, bench.cycle), (True, False))
+        bench.message(0, bytes(10))
+        self.assertEqual(m.counters[Counter.MSG_DROP_ROOM], 1)
+        self.assertEqual(m.counters[Counter.MSG_ACCEPTED], 8)
+        self.assertClean(bench)
+
+    def test_conn_ready_high_when_full_is_an_error(self):
+        bench = Bench(send_buffer=2048)
+        m = bench.model
+        bench.setup(0)
+        for _ in range(8):
+            bench.message(0, bytes(256))
+        m.begin_cycle(bench.cycle + 2)
+        m.check_conn_ready_vector(bench.cycle + 2, 1)
+        self.assertErrors(bench, "o_conn_ready[0] high")
+
+    def test_message_tready_must_stay_high_inside_a_message(self):
+        bench = Bench()
+        bench.setup(0)
+        beats = to_beats(bytes(40))
+        bench.step(beat=(beats[0][0], 40, 0))
+        bench.step(ready=0)
+        self.assertErrors(bench, "o_msg_tready low inside")
+
+    # VERDICTS
+
+    def test_verdicts_bind_to_speculative_first_beats_in_order(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, bytes(300), spec=True)
+        bench.message(3, bytes(16), spec=True)
+        bench.message(0, bytes(20), spec=True, gap_before=1)
+        bench.message(0, bytes(20), spec=True)
+        self.assertEqual(len(m.spec_entries), 4)
+        self.assertEqual([e is None for e in m.spec_entries], [True, True, False, False])
+        for passed in (False, True, False, True):
+            bench.step(verdict=passed)
+        target = m.spec_entries[3]
+        self.assertTrue(target.verdict)
+        self.assertFalse(m.spec_entries[2].verdict)
+        self.assertEqual(m.counters[Counter.VERDICT_PASS], 2)
+        self.assertEqual(m.counters[Counter.VERDICT_CANCEL], 2)
+        self.assertClean(bench)
+
+    def test_verdict_ready_follows_waiting_first_beats(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, bytes(16), spec=True)
+        m.begin_cycle(bench.cycle)
+        m.verdict_cycle(bench.cycle, 0, 0, 0)
+        self.assertErrors(bench, "o_verdict_ready 0")
+
+    # TRANSMIT
+
+    def test_message_frame_sequence_and_timing(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(range(64)))
+        bench.engine_frame(0, bytes(range(64)), first + 4)
+        conn = m.conns[0]
+        self.assertEqual(conn.snd_nxt, (SND_START + 64) & 0xFFFFFFFF)
+        first = bench.message(0, b"z" * 5)
+        bench.engine_frame(0, b"z" * 5, first + 4)
+        self.assertEqual(conn.snd_nxt, (SND_START + 69) & 0xFFFFFFFF)
+        self.assertEqual(m.counters[Counter.TX_MESSAGE_FRAMES], 2)
+        self.assertClean(bench)
+
+    def test_message_frame_too_early_or_wrong_sequence(self):
+        bench = Bench()
+        bench.setup(0)
+        first = bench.message(0, bytes(64))
+        bench.engine_frame(0, bytes(64), first + 3)
+        self.assertErrors(bench, "matches no waiting message")
+        bench = Bench()
+        bench.setup(0)
+        first = bench.message(0, bytes(64))
+        bench.engine_frame(0, bytes(64), first + 4, seq=SND_START + 1)
+        self.assertErrors(bench, "carries seq")
+
+    def test_speculative_frame_at_the_deadline(self):
+        # 64 bytes: n 4, fb 8, so the frame starts in cycle 6 and its last beat is first valid in cycle 13.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(64), spec=True)
+        self.assertEqual(m.earliest_start(m.conns[0].messages[0]), first + 6)
+        bench.idle_until(first + 12)
+        bench.step(verdict=True)
+        bench.engine_frame(0, bytes(64), first + 6)
+        self.assertEqual(m.counters[Counter.LATE_VERDICT], 0)
+        self.assertClean(bench)
+
+    def test_speculative_verdict_one_cycle_late(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 13)
+        bench.step(verdict=True)
+        bench.engine_frame(0, bytes(64), first + 6, abort=True)
+        self.assertEqual(m.counters[Counter.LATE_VERDICT], 1)
+        self.assertEqual(m.irq_status, 1 << Irq.LATE_VERDICT)
+        self.assertEqual(m.conns[0].snd_nxt, SND_START)
+        bench.engine_frame(0, bytes(64), bench.cycle + 2)
+        self.assertEqual(m.conns[0].snd_nxt, (SND_START + 64) & 0xFFFFFFFF)
+        self.assertEqual(m.counters[Counter.TX_ABORTED_FRAMES], 1)
+        self.assertClean(bench)
+
+    def test_late_frame_with_a_good_end_is_an_error(self):
+        bench = Bench()
+        bench.setup(0)
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 13)
+        bench.step(verdict=True)
+        bench.engine_frame(0, bytes(64), first + 6)
+        self.assertErrors(bench, "abort mark 0, expected 1")
+
+    def test_mark_is_decided_at_first_offer_of_the_last_beat(self):
+        # The pass arrives while the MAC stalls the last beat, after the mark was decided.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 14)
+        bench.step(verdict=True)
+        bench.engine_frame(0, bytes(64), first + 6, abort=True, stall=5)
+        self.assertEqual(m.counters[Counter.LATE_VERDICT], 1)
+        self.assertClean(bench)
+
+    def test_cancelled_message_leaves_its_sequence_number(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, b"a" * 64, spec=True)
+        bench.message(0, b"b" * 30)
+        bench.idle_until(first + 8)
+        bench.step(verdict=False)
+        bench.engine_frame(0, b"a" * 64, first + 6, abort=True)
+        bench.engine_frame(0, b"b" * 30, bench.cycle)
+        self.assertEqual(m.counters[Counter.MSG_CANCELLED], 1)
+        self.assertEqual(m.conns[0].snd_nxt, (SND_START + 30) & 0xFFFFFFFF)
+        self.assertClean(bench)
+
+    def test_cancel_before_grant_leaves_no_frame(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, b"a" * 64, spec=True)
+        bench.step(verdict=False)
+        first = bench.message(0, b"b" * 30)
+        bench.engine_frame(0, b"b" * 30, first + 4)
+        self.assertEqual(m.counters[Counter.MSG_CANCELLED], 1)
+        self.assertClean(bench)
+
+    def test_dropped_message_after_grant_leaves_an_aborted_frame(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(256), last_on=14)
+        bench.idle_until(first + 16)
+        conn = m.conns[0]
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, bytes(256))
+        m.begin_cycle(first + 35)
+        m.tx_frame(first + 16, first + 35, first + 35, data, 1)
+        self.assertEqual(m.counters[Counter.MSG_DROP_SHORT], 1)
+        self.assertEqual(m.counters[Counter.TX_ABORTED_FRAMES], 1)
+        m.settle()
+        self.assertEqual(m.counters[Counter.MSG_DROPPED_HEAD], 0)
+        self.assertClean(bench)
+
+    def test_dropped_message_without_frame_counts_at_settle(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, bytes(64), gap_before=2)
+        bench.idle_until(bench.cycle + 40)
+        m.settle()
+        self.assertEqual(m.counters[Counter.MSG_DROPPED_HEAD], 1)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+
+    def test_window_holds_the_message(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0, window=100)
+        first = bench.message(0, bytes(64))
+        bench.engine_frame(0, bytes(64), first + 4)
+        first = bench.message(0, bytes(64))
+        self.assertTrue(m.window_blocked(m.conns[0]))
+        bench.engine_frame(0, bytes(64), first + 4)
+        self.assertErrors(bench, "beyond every window")
+
+    # RECEIVE
+
+    def test_receive_in_order_trimmed_old_and_out_of_order(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"hello"))
+        self.assertEqual(conn.rcv_nxt, RCV_START + 5)
+        bench.receive(bench.peer_frame(0, RCV_START + 3, SND_START, b"loworld"))
+        self.assertEqual(conn.rcv_nxt, RCV_START + 10)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"hel"))
+        bench.receive(bench.peer_frame(0, RCV_START + 20, SND_START, b"later"))
+        bench.receive(bench.peer_frame(0, RCV_START + 9, SND_START))
+        self.assertEqual([p.data for p in m.app_expected], [b"hello", b"world"])
+        c = m.counters
+        self.assertEqual((c[Counter.RX_DELIVERED], c[Counter.RX_TRIMMED]), (2, 1))
+        self.assertEqual((c[Counter.RX_OLD], c[Counter.RX_OUT_OF_ORDER]), (1, 1))
+        self.assertEqual(conn.pending, PENDING_SET)
+        self.assertClean(bench)
+
+    def test_bad_segments_have_no_effect(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc", tcp_checksum=0x1234))
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"), fcs_bad=True)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc", flags=TCP_RST | TCP_ACK))
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc", ip_checksum=0x4321))
+        self.assertEqual(m.conns[0].rcv_nxt, RCV_START)
+        self.assertEqual(m.conns[0].pending, PENDING_CLEAR)
+        self.assertEqual(m.counters[Counter.RX_BAD_CHECKSUM], 2)
+        self.assertEqual(m.counters[Counter.RX_BAD_FCS], 1)
+        self.assertEqual(m.counters[Counter.RX_APP_SEGMENTS], 4)
+        self.assertEqual(m.irq_status, 1 << Irq.RX_ERROR)
+        self.assertClean(bench)
+
+    def test_host_frames_are_classified(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(46)
+        bench.receive(arp)
+        other_port = bench.peer_frame(0, RCV_START, SND_START, b"x")
+        other_port = other_port[:36] + b"\x00\x01" + other_port[38:]
+        bench.receive(other_port)
+        self.assertEqual(len(m.host_expected), 2)
+        self.assertEqual(m.counters[Counter.RX_APP_SEGMENTS], 0)
+        m.host_rx_frame(bench.cycle, bench.cycle + 3, arp)
+        self.assertEqual(m.counters[Counter.RX_HOST_FRAMES], 1)
+        self.assertClean(bench)
+
+    def test_ack_and_window_processing(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0, window=1000, scale=2)
+        conn = m.conns[0]
+        first = bench.message(0, bytes(100))
+        bench.engine_frame(0, bytes(100), first + 7)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START + 40, window=10))
+        self.assertEqual((conn.snd_una, conn.snd_wnd), ((SND_START + 40) & 0xFFFFFFFF, 40))
+        self.assertEqual(m.counters[Counter.ACKS], 1)
+        bench.receive(bench.peer_frame(0, RCV_START - 1, SND_START + 100, window=500))
+        self.assertEqual(conn.snd_una, (SND_START + 100) & 0xFFFFFFFF)
+        self.assertEqual(conn.snd_wnd, 40)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START + 200, b"data", window=700))
+        self.assertEqual(conn.snd_una, (SND_START + 100) & 0xFFFFFFFF)
+        self.assertEqual(conn.rcv_nxt, RCV_START)
+        self.assertEqual(conn.pending, PENDING_SET)
+        self.assertEqual(m.messages[0].end, "acked")
+        self.assertClean(bench)
+
+    def test_pure_ack_needs_a_pending_ack(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.engine_frame(0, b"", bench.cycle + 2)
+        self.assertErrors(bench, "without a pending ACK")
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        bench.engine_frame(0, b"", bench.cycle + 12)
+        self.assertEqual(m.conns[0].pending, PENDING_CLEAR)
+        self.assertEqual(m.counters[Counter.TX_ACK_FRAMES], 1)
+        self.assertClean(bench)
+
+    def test_frame_with_an_older_ack_keeps_the_pending_ack(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        first = bench.message(0, bytes(200))
+        bench.receive(bench.peer_frame(0, RCV_START + 3, SND_START, b"defg"))
+        bench.engine_frame(0, bytes(200), first + 13, ack=RCV_START + 3)
+        self.assertEqual(m.conns[0].pending, PENDING_SET)
+        bench.engine_frame(0, b"", bench.cycle + 20)
+        self.assertEqual(m.conns[0].pending, PENDING_CLEAR)
+        self.assertClean(bench)
+
+    def test_aborted_frame_clears_nothing(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 9)
+        bench.step(verdict=False)
+        bench.engine_frame(0, bytes(64), first + 30, abort=True)
+        self.assertEqual(m.conns[0].pending, PENDING_SET)
+        self.assertClean(bench)
+
+    def test_app_fifo_drops_the_33rd_segment(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for k in range(34):
+            bench.receive(bench.peer_frame(0, RCV_START + k, SND_START, b"x"))
+        self.assertEqual(m.counters[Counter.RX_DROP_APP_ROOM], 2)
+        self.assertEqual(len(m.app_expected), 32)
+        self.assertEqual(m.irq_status, 1 << Irq.RX_ROOM)
+        self.assertClean(bench)
+
+    def test_host_fifo_takes_nine_short_frames(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(46)
+        for _ in range(11):
+            bench.receive(arp)
+        self.assertEqual(m.counters[Counter.RX_DROP_HOST_ROOM], 2)
+        self.assertEqual(len(m.host_expected), 9)
+        self.assertClean(bench)
+
+    def test_app_packet_compare(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"hello"))
+        m.app_first_beat(bench.cycle)
+        m.app_packet(bench.cycle, bench.cycle, 0, b"hellO")
+        self.assertErrors(bench, "bytes differ")
+
+    # HOST TRANSMIT AND END STATES
+
+    def test_host_transmit_frame(self):
+        bench = Bench()
+        m = bench.model
+        m.begin_cycle(bench.cycle)
+        m.host_tx_frame(bench.cycle, b"\x01" * 70)
+        m.host_tx_frame(bench.cycle, b"\x02" * (129 * 16))
+        m.tx_frame(bench.cycle + 1, bench.cycle + 5, bench.cycle + 5, b"\x01" * 70, 0)
+        self.assertEqual(m.counters[Counter.TX_HOST_FRAMES], 1)
+        self.assertEqual(len(m.host_tx), 0)
+        self.assertClean(bench)
+
+    def test_finish_requires_an_end_for_every_message(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(64))
+        bench.engine_frame(0, bytes(64), first + 4)
+        m.finish()
+        self.assertErrors(bench, "neither acknowledged nor cancelled")
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, bytes(64))
+        bench.engine_frame(0, bytes(64), first + 4)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START + 64))
+        bench.idle_until(bench.cycle + 100)
+        m.finish()
+        self.assertClean(bench)
+
+
+if __name__ == "__main__":
+    unittest.main()
