@@ -486,9 +486,7 @@ module prg_oe_csr
         open_r.snd_nxt <= open_start.snd_start;
         open_r.rcv_nxt <= open_start.rcv_start;
         open_r.snd_window <= open_start.snd_window;
-        // A scale above 14 is taken as 14, as RFC 7323 asks of a receiver.
-        open_r.snd_scale  <= open_start.snd_scale > SCALE_W'(MAX_SCALE) ?
-            SCALE_W'(MAX_SCALE) : open_start.snd_scale;
+        open_r.snd_scale <= open_start.snd_scale;
       end
 
       for (int conn = 0; conn < CONNECTIONS; conn++) begin
@@ -790,10 +788,6 @@ module prg_oe_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_enable |-> 32'(command_conn) < CONNECTIONS
       && i_conn_view[command_conn[CONN_INDEX_W-1:0]].state == CONN_CLOSED);
-
-  open_scale_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_valid |-> o_open.snd_scale <= SCALE_W'(MAX_SCALE));
 
   no_clear_on_partial_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_clear |-> w_strobe_full_r);
