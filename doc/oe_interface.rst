@@ -708,8 +708,8 @@ becomes RCV_START - 1 and SND.WL2 becomes SND_START, so the first segment from
 the peer updates the window. The pending ACK is clear.
 
 An interrupt status bit is set by its event and cleared by writing one to it.
-An event in the cycle in which a clearing write takes effect sets the bit
-again. ``o_irq`` is registered, so it follows the status one cycle later.
+The clear takes effect at the clock edge that starts the write's BVALID cycle,
+so an event in the cycle before that BVALID leaves the bit set. ``o_irq`` is registered, so it follows the status one cycle later.
 
 Connection registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -753,8 +753,9 @@ Connection registers
    * - 0x1C
      - SND_WINDOW
      - RW
-     - [15:0] the peer's window field, [19:16] the peer's window scale (0
-       to 14)
+     - [15:0] the peer's window field, [19:16] the peer's window scale;
+       software writes 0 to 14, and the engine shifts by the field as
+       written
    * - 0x20
      - RCV_WINDOW
      - RW
@@ -786,8 +787,9 @@ SLVERR and changes nothing while the connection is not closed.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. An event in the cycle in
-which COUNTER_CLEAR takes effect is lost.
+Counters are 32 bits and saturate at 0xFFFFFFFF. COUNTER_CLEAR takes effect
+at the clock edge that starts its BVALID cycle, so an event in the cycle
+before its BVALID is lost, and events from the BVALID cycle on are counted.
 
 .. list-table::
    :header-rows: 1
