@@ -31,7 +31,10 @@ ready cycle t + 12. It makes these checks in all tests:
   cycles plus at most 64.
 - Register write responses and register read values and responses match the
   model, with a set of allowed values where the specification leaves a choice (for
-  example a debug read that lags the commit sequence).
+  example a debug read that lags the commit sequence). The model takes each
+  read's value in the cycle after its AR handshake, and checks that RVALID
+  rises two cycles after the handshake and that no read is accepted while one
+  is in progress.
 - The open quantity of a ledger entry equals the leaves of its live tokens, and
   its position equals the sum of the reported fills, unless the entry was
   restored or saturated.
@@ -54,6 +57,12 @@ counters. A read-back open-order way must also have leaves plus filled equal to
 its quantity. Pause generators can hold the tready of either output stream
 low, and BREADY and RREADY of the register port too. The monitor counts the
 cycles in which a write or read response waited.
+
+The cycle counter behind TIME_LO and TIME_HI would need 2^32 cycles to carry
+into its upper half, so dv/tb/observe.vlt also makes the counter in prg_rate
+writable. test_registers.time_read_across_carry loads it a few cycles short of
+the carry and gives the model the same value. No other test writes into the
+design.
 
 Per-event commit compare
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -522,6 +531,39 @@ asserts on top of that, and the parameter sets it runs on.
        cycle in which the data registers change and the cycle in which the
        done bit is set.
      - small, default
+   * - test_registers.read_in_first_cycle_after_reset
+     - after traffic, a changed WINDOW_LENGTH and CONTROL.KILL set, a reset
+       with a read of TIME_LO, FORWARDED, WINDOW_LENGTH, CONTROL, ID or STATUS
+       offered in the first cycle after it, one register per reset
+     - the AR handshake in that cycle, RVALID two cycles later, and the value
+       the model gives
+     - small, default
+   * - test_registers.back_to_back_reads
+     - 15 reads queued back to back, with RREADY high and then low for four
+       cycles in front of every beat
+     - RVALID two cycles after each AR handshake, the next AR handshake in the
+       cycle after each R handshake, and every value exactly the model's
+     - small, default
+   * - test_registers.counter_read_as_it_increments
+     - a FORWARDED read sampled from 3 cycles before to 3 cycles after the
+       output beat of a lone order
+     - the model's value in every trial, the old count up to the output cycle
+       and the new one after it
+     - small, default
+   * - test_registers.read_meets_write
+     - reads of INST_DATA1 and LEDGER_DATA0 with a write to the same register
+       whose BVALID falls from 3 cycles before to 3 cycles after the AR
+       handshake
+     - the model's value in every trial, and the written value exactly when
+       BVALID is first asserted in or before the read's sample cycle
+     - small, default
+   * - test_registers.time_read_across_carry
+     - the cycle counter loaded 16 cycles short of a carry of its low half,
+       then a TIME_LO read sampled from 3 cycles before to 3 cycles after the
+       carry and a TIME_HI read after it
+     - both values the model's, TIME_HI the upper half of the TIME_LO sample
+       also when the carry came between the two reads
+     - small, default
    * - test_reset.reset_in_mid_traffic
      - three resets in traffic, with side-port and register requests waiting in
        the first cycle after reset
@@ -747,6 +789,14 @@ another kind, the table says so.
    * - table commands around the end of initialisation
      - test_registers.table_commands_at_init_end
      - asserted BVALID offsets -1 to 2
+   * - a register read meeting a write to the same register, and a counter
+       read in the cycle its event is transferred
+     - test_registers.read_meets_write,
+       test_registers.counter_read_as_it_increments
+     - asserted outcome at each offset from -3 to 3
+   * - a TIME_LO read on either side of a carry into TIME_HI
+     - test_registers.time_read_across_carry
+     - asserted TIME_HI against the TIME_LO sample at each offset from -3 to 3
    * - a LEDGER_DATA write in the cycle a ledger debug read loads it
      - test_registers.ledger_data_write_meets_the_load,
        test_registers.ledger_load_cycle_seen_by_reads

@@ -1,5 +1,20 @@
 # Changes
 
+## 1.0.1
+
+The register port registers the read address on the AR handshake, so the
+input delay of `i_csr_araddr` no longer reaches the read data register through
+the register decode and read multiplexer. These were the two paths that missed
+setup after placement of the default build. The ID register reads 0x50524711.
+
+- A read samples the registers in the cycle after its AR handshake and raises
+  RVALID one cycle later. ARREADY stays low until the R handshake, so the port
+  answers one read every three cycles with RREADY high.
+- A read returns a write to the same register when the write's BVALID is first
+  asserted in or before the read's sample cycle.
+- The ID register keeps the major version in bits [7:4] and holds the minor
+  version in bits [3:2] and a patch level in bits [1:0].
+
 ## 1.0
 
 The first release, with the ID register at 0x50524710. Layout sign-off

@@ -51,7 +51,8 @@ table. Everything runs on one clock (target 360 MHz on ASAP7).
   and open-order sets, ledger restore after reset, per-reason and per-report
   counters. Byte strobes on read-write registers, full-word commands, and
   register selection by address bits [11:2], so byte and halfword stores work.
-  The ID register carries the version (0x50524710 for 1.0). C header in
+  The ID register carries the version (0x50524711 for 1.0.1). A read samples
+  the registers in the cycle after its address handshake. C header in
   sw/prg_regs.h.
 - Parameters ACCOUNTS (4 to 64), INSTRUMENTS (256 to 4096), OPEN_ORDERS (512
   to 8192), each a power of two. Elaboration stops with a message on any other
@@ -118,8 +119,8 @@ two to three layouts.
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 1,194 s | `make mutants` |
 | CI run | aim 30 minutes, limit 60 | 191 passed, 0 failed in 30.8 minutes (1,845 s) beside two to three layouts | `.ci/run` |
-| Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +599.9 ps after synthesis (on o_order_tready), hold +27.2 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
-| Cells and macros, default build | - | 107,699 cells, 14,333 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
+| Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
+| Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
 | Router DRC violations and unrouted nets, small build unit by unit | none | none in any of the eight units | `make pnr` |
 | Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +246.4 ps (slow corner) and +594.6 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
