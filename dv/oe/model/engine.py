@@ -204,7 +204,10 @@ class StoredSegment:
         self.delivers = delivers
         self.start_cycle = None  # first beat out on its stream
         self.done_cycle = None  # last beat out, or the cycle it was known to be discarded
-        self.optional = False
+        self.out_cycles = []  # cycles of the beats out on its stream
+
+    def out_before(self, cycle):
+        return bisect.bisect_left(self.out_cycles, cycle)
 
 
 class ExpectedPacket:
@@ -891,6 +894,7 @@ class EngineModel:
     def _set_pending(self, conn, cycle):
         conn.pending_set_cycle = cycle
         conn.pending_history.set(cycle, PENDING_SET)
+        self.notify("pending_set", conn.index)
 
     # RECEIVE
 
@@ -922,17 +926,20 @@ class EngineModel:
                 continue
             if s.delivers:
                 free_at = None if s.done_cycle is None else s.done_cycle + 2
-                held_low = s.start_cycle is None or s.start_cycle >= cycle
+                out = s.out_before(cycle)
+                low = max(0, s.words_low - out)
+                high = max(0, s.words_high - max(0, s.out_before(cycle - 2)))
             else:
                 # A frame that delivers nothing leaves when it reaches the head of its FIFO.
                 free_at = None if prefix_free is None else max(prefix_free, s.last_cycle) + RELEASE_LAG
-                held_low = s.last_cycle >= cycle
+                low = s.words_low if s.last_cycle >= cycle else 0
+                high = s.words_high
             prefix_free = None if prefix_free is None or free_at is None else max(prefix_free, free_at)
-            if held_low:
-                used_low += s.words_low
-                count_low += s.words_low > 0
+            if low:
+                used_low += low
+                count_low += 1
             if free_at is None or free_at > cycle:
-                used_high += s.words_high
+                used_high += high
                 count_high += 1
         return used_low, used_high, count_low, count_high
 
@@ -995,7 +1002,8 @@ class EngineModel:
                 self._rx_ack(conn, segment, visible)
                 self._set_pending(conn, visible)
             return
-        stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(len(data)), False)
+        # The FIFO holds payload, aligned or not, so a segment takes at most one word more than its payload.
+        stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(segment.payload_length) + 1, False)
         self.app_fifo.append(stored)
         delivered = b""
         if good and not segment.flags & (TCP_SYN | TCP_RST):
@@ -1084,10 +1092,13 @@ class EngineModel:
 
     # RECEIVE OUTPUTS
 
-    def app_first_beat(self, cycle):
+    def app_beat(self, cycle, first):
+        """A beat transferred on the app stream; returns the packet it belongs to."""
         for packet in self.app_expected:
-            if packet.stored.start_cycle is None:
-                packet.stored.start_cycle = cycle
+            if packet.stored.done_cycle is None:
+                if first and packet.stored.start_cycle is None:
+                    packet.stored.start_cycle = cycle
+                packet.stored.out_cycles.append(cycle)
                 return packet
         return None
 
@@ -1106,10 +1117,12 @@ class EngineModel:
         self.notify("app", packet)
         return packet
 
-    def host_first_beat(self, cycle):
+    def host_beat(self, cycle, first):
         for packet in self.host_expected:
-            if packet.stored.start_cycle is None:
-                packet.stored.start_cycle = cycle
+            if packet.stored.done_cycle is None and not packet.optional:
+                if first and packet.stored.start_cycle is None:
+                    packet.stored.start_cycle = cycle
+                packet.stored.out_cycles.append(cycle)
                 return packet
         return None
 

@@ -587,6 +587,16 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.irq_status, 1 << Irq.RX_ROOM)
         self.assertClean(bench)
 
+    def test_app_fifo_takes_two_largest_segments(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for k in range(3):
+            bench.receive(bench.peer_frame(0, RCV_START + 1460 * k, SND_START, bytes(1460)))
+        self.assertEqual(m.counters[Counter.RX_DROP_APP_ROOM], 1)
+        self.assertEqual(len(m.app_expected), 2)
+        self.assertClean(bench)
+
     def test_host_fifo_takes_nine_short_frames(self):
         bench = Bench()
         m = bench.model
@@ -603,7 +613,7 @@ class ModelTest(unittest.TestCase):
         m = bench.model
         bench.setup(0)
         bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"hello"))
-        m.app_first_beat(bench.cycle)
+        m.app_beat(bench.cycle, True)
         m.app_packet(bench.cycle, bench.cycle, 0, b"hellO")
         self.assertErrors(bench, "bytes differ")
 

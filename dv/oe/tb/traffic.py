@@ -1,0 +1,53 @@
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from model.packets import MAX_MESSAGE_BYTES
+
+
+def message_length(rng):
+    roll = rng.random()
+    if roll < 0.4:
+        return 64
+    if roll < 0.55:
+        return rng.randint(1, 16)
+    if roll < 0.7:
+        return rng.choice([240, 241, 255, MAX_MESSAGE_BYTES])
+    return rng.randint(1, MAX_MESSAGE_BYTES)
+
+
+async def messages(env, rng, count, connections=None, spec_share=0.5, gap=(0, 12), respect_ready=True):
+    """Send count messages to random connections, each only while o_conn_ready shows room for it."""
+    dut = env.dut
+    connections = list(range(env.connections)) if connections is None else connections
+    sent = 0
+    stalls = 0
+    while sent < count:
+        await RisingEdge(dut.i_clk)
+        if env.in_reset:
+            continue
+        if env.msg_src.count() >= 1:
+            continue
+        c = rng.choice(connections)
+        if respect_ready and not int(dut.o_conn_ready.value) >> c & 1:
+            stalls += 1
+            if stalls > 200000:
+                raise AssertionError(f"connection {c} never had room for a message")
+            continue
+        env.send_message(c, env.random_payload(message_length(rng)), spec=rng.random() < spec_share)
+        sent += 1
+        idle = rng.randint(*gap)
+        if idle:
+            await ClockCycles(dut.i_clk, idle)
+    await env.msg_src.wait()
+
+
+async def host_frames(env, rng, count, gap=(20, 400), oversize_share=0.05):
+    for _ in range(count):
+        await ClockCycles(env.dut.i_clk, rng.randint(*gap))
+        if rng.random() < oversize_share:
+            length = rng.randint(2049, 2300)
+        else:
+            length = rng.choice([60, 64, rng.randint(42, 1514)])
+        frame = bytes([0xFF] * 6) + bytes([0x02, 0x77, 0, 0, 0, rng.randrange(256)]) + b"\x88\xb5"
+        frame += bytes(rng.randrange(256) for _ in range(max(0, length - len(frame))))
+        env.host_frame(frame)
+    await env.host_tx_src.wait()

@@ -1,0 +1,205 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model.engine import RX_LAG
+from model.packets import HEADER_BYTES, beats
+from model.registers import Counter
+from tb.env import Env, budget_ns
+from tb.traffic import messages
+
+BUDGET_CYCLES = 200000
+LONGEST_MESSAGE_FRAME = 20
+LONGEST_HOST_FRAME = 95
+
+
+def worst_wait(connections):
+    """Cycles an eligible connection frame waits at most with the MAC ready, from the scheduling rules."""
+    return LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (connections - 1) + LONGEST_HOST_FRAME * connections + 3
+
+
+def frame_gaps(env, since):
+    """Idle cycles between consecutive frames on the MAC stream after cycle since."""
+    frames = [f for f in env.frame_log if f[0] >= since]
+    return [b[0] - a[2] - 1 for a, b in zip(frames, frames[1:])]
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def e1_back_to_back_one_connection(dut):
+    """Back-to-back messages on one connection with the MAC ready every cycle; the peer checks every sequence number."""
+    env = Env(dut, seed=41)
+    rng = random.Random(41)
+    await env.start(connections=1)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (0, 4)
+    start = env.cycle
+    for _ in range(150):
+        env.send_message(0, env.random_payload(64))
+    await env.msg_src.wait()
+    await env.quiesce()
+    gaps = frame_gaps(env, start)
+    env.log.info("review E1: %d frames, idle cycles between them: max %d", len(gaps) + 1, max(gaps))
+
+    # The same with peer data, so pure ACKs and piggybacked ACKs fall between the grants
+    peer.sending = True
+    peer.data_rate = 0.05
+    peer.sizes = (1, 200)
+    await messages(env, rng, 300, connections=[0], spec_share=0.0, gap=(0, 0))
+    env.verdicts.policy = lambda index: (True, env.model.verdict_latency)
+    await messages(env, rng, 100, connections=[0], spec_share=1.0, gap=(0, 0))
+    peer.sending = False
+    await env.quiesce()
+    await env.check_registers()
+    counters = env.model.counters
+    assert counters[Counter.TX_MESSAGE_FRAMES] == 550 and counters[Counter.TX_ABORTED_FRAMES] == 0
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def e2_cancelled_frames_with_peer_data(dut):
+    """Cancelled speculative frames interleaved with peer data: every peer byte acknowledged within the bound."""
+    env = Env(dut, seed=42)
+    rng = random.Random(42)
+    await env.start()
+    latency = env.model.verdict_latency
+    bound = RX_LAG + (latency + 2 + LONGEST_MESSAGE_FRAME) + worst_wait(env.connections) + LONGEST_MESSAGE_FRAME
+    env.acks.bound = bound
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (0, 10)
+    p0 = peer.conns[0]
+    # Cancel lands after the grant, so each frame goes out and ends with the abort mark.
+    env.verdicts.policy = lambda index: (index % 5 == 4, latency - rng.randint(0, 3))
+    for round_ in range(120):
+        env.receive(peer.data_segment(p0, rng.randint(1, 300)))
+        await ClockCycles(dut.i_clk, rng.randint(0, 6))
+        env.send_message(0, env.random_payload(rng.choice([16, 64, 100])), spec=True)
+        if rng.random() < 0.5:
+            await ClockCycles(dut.i_clk, rng.randint(2, 12))
+            env.receive(peer.data_segment(p0, rng.randint(1, 100)))
+        if rng.random() < 0.3:
+            c = rng.randrange(1, env.connections)
+            env.send_message(c, env.random_payload(64))
+        await ClockCycles(dut.i_clk, rng.randint(5, 40))
+    await env.quiesce()
+    await env.check_registers()
+    delays = env.acks.delays
+    env.log.info("review E2: %d segments answered, max delay %d cycles (bound %d)", len(delays), max(delays), bound)
+    env.results["targets"] = [f"review E2 ack delay: {max(delays)} cycles (bound {bound})"]
+    assert env.model.counters[Counter.MSG_CANCELLED] >= 80, "too few cancelled frames"
+    assert env.model.counters[Counter.TX_ABORTED_FRAMES] >= 40, "too few aborted frames on the wire"
+    env.finish()
+
+
+async def deadline_case(env, length, verdict_delay, passed, stall, name):
+    """One speculative message on an idle engine; returns the frames it produced."""
+    model = env.model
+    latency = model.verdict_latency
+    fb = beats(HEADER_BYTES + length)
+    env.verdicts.policy = lambda index: (passed, verdict_delay)
+    env.stall = stall
+    before = len(env.frame_log)
+    env.send_message(0, env.random_payload(length), spec=True)
+    await env.quiesce()
+    frames = [f for f in env.frame_log[before:] if f[3] == "message"]
+    first = model.spec_first_cycles[-1]
+    start, last_offer, end, _, _, _, abort = frames[0]
+    expected_start = first + max(4, beats(length), latency + 2 - fb)
+    env.log.info(
+        "review E5 %s: length %d, verdict in cycle %d, frame %d to %d (last beat first valid %d), abort %d, %d frames",
+        name, length, verdict_delay, start - first, end - first, last_offer - first, abort, len(frames),
+    )
+    assert start == expected_start, f"{name}: speculative frame started in cycle {start - first}, not {expected_start - first}"
+    return frames
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def e5_verdict_at_the_deadline(dut):
+    """Verdicts exactly at VERDICT_LATENCY and one cycle late, with and without MAC stalls on the last beat."""
+    stall_state = {"from": None, "cycles": 0}
+
+    def mac_ready(cycle):
+        start = stall_state["from"]
+        return start is None or not start <= cycle < start + stall_state["cycles"]
+
+    env = Env(dut, seed=43, mac_ready=mac_ready)
+    await env.start(connections=1)
+    env.start_peer()
+
+    def arm(cycle):
+        # Stall from the cycle the last beat is first offered, known once the first beat is valid.
+        watch = env.monitor.mac_tx
+        if watch.data is not None and watch.first == cycle and env.stall:
+            length = env.last_length
+            stall_state["from"] = cycle + beats(HEADER_BYTES + length) - 1
+            stall_state["cycles"] = env.stall
+
+    env.cycle_hooks.append(arm)
+    for latency in (12, 20, 5):
+        await env.write_ok(0x020, latency)
+        for length in (64, 16, 256, 100):
+            env.last_length = length
+            for stall in (0, 3):
+                frames = await deadline_case(env, length, latency, True, stall, f"pass at the deadline, stall {stall}")
+                assert len(frames) == 1 and not frames[0][6], "a verdict at the deadline did not end the frame good"
+                frames = await deadline_case(env, length, latency + 1, True, stall, f"pass one cycle late, stall {stall}")
+                if frames[0][1] - model_first(env) >= latency + 2:
+                    # The message was long enough for its last beat to come after the late verdict.
+                    assert not frames[0][6]
+                else:
+                    assert frames[0][6] and len(frames) == 2 and not frames[1][6], "a late pass was not aborted and resent"
+                frames = await deadline_case(env, length, latency, False, stall, f"cancel at the deadline, stall {stall}")
+                assert len(frames) == 1 and frames[0][6], "a cancel at the deadline did not abort the frame"
+                frames = await deadline_case(env, length, latency + 1, False, stall, f"cancel one cycle late, stall {stall}")
+                assert len(frames) == 1 and frames[0][6]
+            # A pass that arrives while the MAC stalls the last beat comes after the mark was decided.
+            env.stall = 4
+            first_offer = latency + 1
+            frames = await deadline_case(env, length, max(latency + 1, first_offer + 1), True, 4, "pass during the stall")
+    await env.check_registers()
+    env.log.info("review E5: late verdicts %d", env.model.counters[Counter.LATE_VERDICT])
+    env.finish()
+
+
+def model_first(env):
+    return env.model.spec_first_cycles[-1]
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def verdict_binding(dut):
+    """Verdicts of dropped speculative messages are consumed, so later ones bind to the right message."""
+    env = Env(dut, seed=44)
+    await env.start(connections=min(env.connections, 4) - 1)
+    env.start_peer()
+    closed = min(env.connections, 4) - 1
+    # Each dropped message gets the verdict that would wrongly pass or cancel the next message if it were skipped.
+    plan = []
+
+    def policy(index):
+        return plan[index], 14
+
+    env.verdicts.policy = policy
+    rng = random.Random(44)
+    for round_ in range(12):
+        kind = round_ % 4
+        drop_pass = rng.random() < 0.5
+        plan.append(drop_pass)
+        if kind == 0:
+            await env.msg_src.send(env.message_frame(0, b"", spec=True, length=0, beats_sent=1))
+        elif kind == 1:
+            await env.msg_src.send(env.message_frame(closed, env.random_payload(64), spec=True))
+        elif kind == 2:
+            await env.msg_src.send(env.message_frame(1, env.random_payload(64), spec=True, length=100))
+        else:
+            await env.send_at(env.message_frame(2 % closed, env.random_payload(64), spec=True), env.cycle + 4, gaps={2: 1})
+        plan.append(not drop_pass)
+        env.send_message(round_ % closed, env.random_payload(64), spec=True)
+        await env.quiesce()
+    counters = env.model.counters
+    await env.check_registers()
+    passes = plan[1::2].count(True)
+    assert counters[Counter.VERDICT_PASS] + counters[Counter.VERDICT_CANCEL] == len(plan)
+    assert counters[Counter.MSG_CANCELLED] == len(plan) // 2 - passes
+    env.finish()

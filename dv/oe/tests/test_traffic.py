@@ -1,0 +1,79 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model.registers import Counter
+from tb.env import Env, budget_ns, phased_pauses, random_pauses
+from tb.traffic import host_frames, messages
+
+BUDGET_CYCLES = 400000
+
+
+def verdict_policy(env, rng):
+    """Pass or cancel at random, most verdicts near VERDICT_LATENCY, some exactly at it or late."""
+
+    def policy(index):
+        latency = env.model.verdict_latency
+        roll = rng.random()
+        if roll < 0.15:
+            delay = latency
+        elif roll < 0.3:
+            delay = latency + rng.randint(1, 30)
+        else:
+            delay = max(1, latency + rng.randint(-10, 0))
+        return rng.random() < 0.65, delay
+
+    return policy
+
+
+async def mixed(dut, seed, messages_count, window_changes):
+    env = Env(dut, seed=seed)
+    rng = random.Random(seed)
+    await env.start(scale=rng.randint(0, 3))
+    env.verdicts.policy = verdict_policy(env, random.Random(seed + 1))
+    env.backpressure(
+        mac=phased_pauses(random.Random(seed + 2), [((20, 200), 0.0), ((20, 200), 0.3), ((5, 30), 0.9)]),
+        app=random_pauses(random.Random(seed + 3), 0.3),
+        host=phased_pauses(random.Random(seed + 4), [((50, 400), 0.1), ((100, 800), 1.0)]),
+    )
+    peer = env.peer
+    peer.sending = True
+    peer.data_rate = 0.03
+    peer.window_changes = window_changes
+    peer.impair = dict(loss=0.03, duplicate=0.03, reorder=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02)
+    peer.host_rate = 0.002
+    env.start_peer()
+
+    host = cocotb.start_soon(host_frames(env, random.Random(seed + 5), 12))
+    await messages(env, rng, messages_count, spec_share=0.5, gap=(0, 10))
+    await host
+    peer.sending = False
+    peer.host_rate = 0
+    await ClockCycles(dut.i_clk, 200)
+    await env.quiesce(max_cycles=60000)
+    await env.check_registers()
+
+    counters = env.model.counters
+    env.log.info(
+        "messages accepted %d, cancelled %d, late verdicts %d, message frames %d, aborted %d, pure ACKs %d, "
+        "segments %d, delivered %d, host frames in %d and out %d",
+        counters[Counter.MSG_ACCEPTED], counters[Counter.MSG_CANCELLED], counters[Counter.LATE_VERDICT],
+        counters[Counter.TX_MESSAGE_FRAMES], counters[Counter.TX_ABORTED_FRAMES], counters[Counter.TX_ACK_FRAMES],
+        counters[Counter.RX_APP_SEGMENTS], counters[Counter.RX_DELIVERED], counters[Counter.RX_HOST_FRAMES],
+        counters[Counter.TX_HOST_FRAMES],
+    )
+    assert counters[Counter.MSG_CANCELLED] > 0 and counters[Counter.VERDICT_PASS] > 0, "verdicts were not mixed"
+    assert counters[Counter.RX_DELIVERED] > 0 and counters[Counter.RX_HOST_FRAMES] > 0, "receive traffic was not mixed"
+    assert counters[Counter.TX_HOST_FRAMES] > 0, "no host frame was sent"
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def mixed_traffic(dut):
+    await mixed(dut, 101, 600, window_changes=False)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def mixed_traffic_window_changes(dut):
+    await mixed(dut, 202, 400, window_changes=True)
