@@ -52,6 +52,10 @@ RELEASE_LAG = 16
 GRANT_LEAD = 3
 SETTLE = 48
 
+# A frame is taken to be granted no earlier than one cycle before the first beat of the frame ahead of it on
+# the MAC stream, so one frame at most is granted ahead of the wire.
+GRANT_AHEAD = 1
+
 LARGEST_FRAME_WORDS = words(MAX_FRAME_BYTES)
 LARGEST_PAYLOAD_WORDS = words(MAX_FRAME_BYTES - HEADER_BYTES)
 
@@ -278,6 +282,7 @@ class EngineModel:
         self.host_fifo = []
         self.last_activity = cycle
         self.messages = []  # every message past its first-beat checks since reset
+        self.previous_frame_first = cycle  # first beat of the last frame on the MAC stream
 
     def reset(self, cycle):
         """Called for every cycle in which the reset input is low."""
@@ -664,6 +669,8 @@ class EngineModel:
         """A frame on the MAC transmit stream, reported in the cycle of its last transfer."""
         self.active()
         data = bytes(data)
+        self.grant_floor = self.previous_frame_first - GRANT_AHEAD
+        self.previous_frame_first = first_cycle
         if self.host_tx and self.host_tx[0].data == data:
             host = self.host_tx.popleft()
             self.count(Counter.TX_HOST_FRAMES)
@@ -749,7 +756,7 @@ class EngineModel:
         if abort:
             self.count(Counter.TX_ABORTED_FRAMES)
             self.error(f"{what} on connection {conn.index} ended with the abort mark")
-        low = conn.last_grant_low
+        low = max(conn.last_grant_low, self.grant_floor)
         states = conn.pending_history.between(low, first_cycle - GRANT_LEAD)
         if PENDING_SET not in states and PENDING_MAYBE not in states:
             self.error(f"{what} on connection {conn.index} without a pending ACK")
@@ -832,7 +839,7 @@ class EngineModel:
             self.error(f"{what} carries seq {segment.seq:#010x}, snd_gnt {conn.snd_gnt:#010x}")
         payload = segment.payload if m.state == DROPPED else bytes(m.payload)
         self._check_header(conn, data, segment, conn.snd_gnt, payload, abort, what)
-        self._check_ack(conn, segment, m.first_cycle, first_cycle, what)
+        self._check_ack(conn, segment, max(m.first_cycle, self.grant_floor), first_cycle, what)
         self._check_window(conn, m, first_cycle, what)
         conn.last_grant_low = max(conn.last_grant_low, m.first_cycle)
 

@@ -401,6 +401,36 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.counters[Counter.LATE_VERDICT], 1)
         self.assertClean(bench)
 
+    def test_cancel_after_a_late_abort_discards_the_message(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, b"a" * 64, spec=True)
+        bench.engine_frame(0, b"a" * 64, first + 6, abort=True)
+        bench.step(verdict=False)
+        second = bench.message(0, b"b" * 20)
+        bench.engine_frame(0, b"b" * 20, second + 4)
+        self.assertEqual(m.counters[Counter.LATE_VERDICT], 1)
+        self.assertEqual(m.counters[Counter.MSG_CANCELLED], 1)
+        self.assertEqual(m.conns[0].snd_nxt, (SND_START + 20) & 0xFFFFFFFF)
+        self.assertClean(bench)
+
+    def test_redundant_pure_ack_after_a_clearing_frame(self):
+        # The pure ACK was granted while the message frame, which then cleared the pending ACK, was on the wire.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        first = bench.message(0, bytes(200))
+        bench.engine_frame(0, bytes(200), first + 30)
+        self.assertEqual(m.conns[0].pending, PENDING_CLEAR)
+        bench.engine_frame(0, b"", bench.cycle)
+        self.assertClean(bench)
+        bench.engine_frame(0, b"", bench.cycle + 4)
+        self.assertClean(bench)
+        bench.engine_frame(0, b"", bench.cycle + 40)
+        self.assertErrors(bench, "without a pending ACK")
+
     def test_cancelled_message_leaves_its_sequence_number(self):
         bench = Bench()
         m = bench.model

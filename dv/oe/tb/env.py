@@ -141,6 +141,10 @@ class StreamWatch:
             self.first = cycle
             self.user = tuser
         count = keep_count(tkeep)
+        if tuser != self.user and self.name == "app":
+            self.model.error(f"{self.name}: tuser {tuser:#x} differs from the packet's first beat {self.user:#x}")
+        if self.gapless and not tlast and tuser:
+            self.model.error(f"{self.name}: tuser set on a beat without tlast")
         if not tlast and tkeep != (1 << BEAT_BYTES) - 1:
             self.model.error(f"{self.name}: tkeep {tkeep:#06x} on a beat without tlast")
         elif tlast and not count:
@@ -690,10 +694,15 @@ class Env:
             await self.open(c, **setup)
 
     async def open(self, c, **setup):
+        conf = await self.setup(c, **setup)
+        await self.write_ok(Reg.COMMAND, command(Opcode.OPEN, c))
+        return conf
+
+    async def setup(self, c, **setup):
+        """Write the setup registers of c; the peer takes the connection on, to be opened by the caller."""
         conf = ConnSetup(c, self.rng, **setup)
         for address, value in conf.writes():
             await self.write_ok(address, value)
-        await self.write_ok(Reg.COMMAND, command(Opcode.OPEN, c))
         self.setups[c] = conf
         self.peer.add(
             PeerConnection(
@@ -786,12 +795,15 @@ class Env:
         self.host_tx_src.send_nowait(AxiStreamFrame(bytes(data)))
 
     def receive(self, data, fcs_bad=False):
-        """Queue a frame on the MAC receive input; beats go back to back with those queued before."""
+        """Queue a frame on the MAC receive input; beats go back to back with those queued before.
+
+        tuser is random on every beat but the last, where only the FCS mark is defined.
+        """
         data = bytes(data)
-        users = [0] * len(data)
-        if fcs_bad:
-            last = (beats(len(data)) - 1) * BEAT_BYTES
-            users[last:] = [1] * (len(data) - last)
+        users = []
+        for _ in range(beats(len(data)) - 1):
+            users += [self.rng.randrange(2)] * BEAT_BYTES
+        users += [int(fcs_bad)] * (len(data) - len(users))
         self.mac_rx_src.send_nowait(AxiStreamFrame(data, tuser=users))
 
     def sinks(self):
@@ -843,6 +855,7 @@ class Env:
             if value != model.counters[k] or resp != Resp.OKAY:
                 model.error(f"counter {k.name} reads {value} (resp {resp}), model {model.counters[k]}")
                 ok = False
+        await self.read(Reg.TIME)
         value, _ = await self.read(Reg.IRQ_STATUS)
         if value != model.irq_status:
             model.error(f"IRQ_STATUS reads {value:#x}, model {model.irq_status:#x}")

@@ -87,6 +87,7 @@ class Peer:
         self.margin = 8  # words kept free beyond the room the engine needs for a largest frame
         self.next_send = 0
         self.sent_frames = 0
+        self.extra_padding = 0.0  # chance of bytes beyond the IP total length
 
     def error(self, text):
         text = f"peer, cycle {self.env.cycle}: {text}"
@@ -224,7 +225,10 @@ class Peer:
             frame[IP].chksum = ip_checksum
         if tcp_checksum is not None:
             frame[TCP].chksum = tcp_checksum
-        return padded(bytes(frame))
+        data = bytes(frame)
+        if self.rng.random() < self.extra_padding and len(data) < 1500:
+            data += bytes(self.rng.randrange(256) for _ in range(self.rng.randint(1, 14)))
+        return padded(data)
 
     def data_segment(self, conn, size):
         """New bytes of the peer's stream in one segment."""

@@ -133,6 +133,21 @@ async def open_command(dut):
     await env.quiesce()
     await env.check_registers()
     assert conf.snd_start == env.setups[c].snd_start
+
+    # OPEN and a first beat for the same connection close together, one of them in the same cycle
+    firsts = []
+    env.subscribers.append(lambda kind, item, cycle: firsts.append(cycle) if kind in ("first_beat", "first_beat_drop") else None)
+    distances = []
+    for offset, c in enumerate(range(min(env.connections - 1, 7))):
+        await env.setup(c)
+        write = cocotb.start_soon(env.write(Reg.COMMAND, command(Opcode.OPEN, c)))
+        await env.send_at(env.message_frame(c, env.random_payload(16)), env.cycle + 1 + offset)
+        assert await write == Resp.OKAY
+        distances.append(firsts[-1] - env.write_log[-1][0])
+        await env.quiesce()
+    env.log.info("first beat minus OPEN cycle: %s, %d dropped", distances, env.model.counters[Counter.MSG_DROP_CONN])
+    assert 0 in distances, "no first beat met its OPEN in one cycle"
+    await env.check_registers()
     env.finish()
 
 

@@ -43,6 +43,7 @@ async def mixed(dut, seed, messages_count, window_changes):
     peer.window_changes = window_changes
     peer.impair = dict(loss=0.03, duplicate=0.03, reorder=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02)
     peer.host_rate = 0.002
+    peer.extra_padding = 0.05
     env.start_peer()
 
     host = cocotb.start_soon(host_frames(env, random.Random(seed + 5), 12))
