@@ -1,4 +1,3 @@
-import random
 from dataclasses import dataclass, field
 
 from scapy.layers.inet import ICMP, IP, TCP, UDP, IPOption_NOP
