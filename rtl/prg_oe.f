@@ -6,7 +6,11 @@ rtl/prg_fifo.sv
 rtl/prg_oe_txin.sv
 rtl/prg_oe_txbuf.sv
 rtl/prg_oe_sched.sv
+rtl/prg_oe_txframe_csum.sv
+rtl/prg_oe_txframe_host.sv
+rtl/prg_oe_txframe_out.sv
 rtl/prg_oe_txframe.sv
+rtl/prg_oe_rxfifo.sv
 rtl/prg_oe_rxparse.sv
 rtl/prg_oe_rxout.sv
 rtl/prg_oe_conn.sv
