@@ -635,7 +635,7 @@ module prg_oe_rxparse
     events_nxt.frame          = frame_end;
     events_nxt.app_segment    = segment_end;
     events_nxt.drop_app_room  = segment_end && !class_store_r && payload_length_r != '0;
-    events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok;
+    events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
     events_nxt.bad_fcs        = frame_end && s1_user_r;
     events_nxt.host_frame     = frame_end && host_frame && host_open;
     events_nxt.drop_host_room = frame_end && host_frame && !host_open;

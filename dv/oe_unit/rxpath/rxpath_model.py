@@ -396,6 +396,14 @@ def random_frame(rng, maker, peers, config, weights=None):
         kinds.update(weights)
     names = [name for name, weight in kinds.items() if weight]
     kind = rng.choices(names, weights=[kinds[name] for name in names])[0]
+    frame = _frame_of_kind(rng, maker, peers, config, kind)
+    # The FCS mark also meets bad checksums and host frames
+    if kind not in ("app", "overlap", "padded") and rng.random() < 0.15:
+        frame.bad_fcs = True
+    return frame
+
+
+def _frame_of_kind(rng, maker, peers, config, kind):
     open_peers = [peer for peer in peers if peer.conn.open]
     closed_peers = [peer for peer in peers if not peer.conn.open]
     peer = rng.choice(open_peers)
