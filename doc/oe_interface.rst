@@ -201,7 +201,9 @@ message input takes one beat per cycle while the connection has room. The
 receive path takes one beat per cycle indefinitely. A delivered segment's
 first payload beat is valid on the app stream at most 4 cycles after the
 frame's last beat on the MAC receive input, when the app stream is ready and
-nothing is queued ahead of it.
+nothing is queued ahead of it and the segment is not trimmed. A segment
+trimmed by k old bytes starts at most 4 + floor(k / 16) cycles after the last
+beat when k is a multiple of 16, and at most 6 + floor(k / 16) otherwise.
 
 Message input
 -------------
@@ -508,26 +510,36 @@ it goes whole to the host receive stream:
 
 * EtherType 0x0800, destination MAC equal to LOCAL_MAC;
 * IP version 4, IHL 5, protocol 6, destination IP equal to LOCAL_IP, MF
-  clear and fragment offset zero, and an IP total length from 40 to the
-  frame's length;
+  clear and fragment offset zero, and an IP total length from 40 to 1,500;
 * TCP data offset 5 (no options);
 * source IP, source port and destination port equal to the remote IP, remote
   port and local port of an established connection.
 
 Bytes of the frame beyond the IP total length are padding and are ignored.
+The classification is made before the frame's end is known, so a segment
+whose frame ends before its IP total length is found at its last beat and
+discarded like a segment with a bad checksum (RX_BAD_CHECKSUM). A frame of
+fewer than three beats goes to the host stream.
 
 A segment is first stored in the app FIFO, a host frame in the host receive
 FIFO, each from the first beat on. The two FIFOs are independent, so a
 stalled host stream never holds up segments. A frame that finds no room in
 its FIFO for a frame of the largest size (1,514 bytes), or for a 33rd segment,
 is dropped whole (RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM, IRQ_STATUS bit 2).
+A segment without payload stores nothing, needs no room and is never dropped
+for room. A host frame longer than 95 beats is cut after its 95th beat,
+which then carries ``tlast``.
 A segment dropped for room still passes its ACK and window to the
 connection, if its checksums and FCS are good, and its data is treated as not
 accepted.
 
 A segment whose IP header checksum or TCP checksum is wrong, or whose FCS
 mark is set, is discarded without effect on the connection (RX_BAD_CHECKSUM
-or RX_BAD_FCS, IRQ_STATUS bit 3). A good segment is processed in arrival
+or RX_BAD_FCS, IRQ_STATUS bit 3). RX_BAD_FCS counts every frame with the FCS
+mark, segment or not, and RX_BAD_CHECKSUM counts segments whose FCS mark is
+clear. A host frame is forwarded from its third beat on, before its FCS mark
+is known, so a host frame with the mark reaches the host stream unchanged and
+is counted in both RX_BAD_FCS and RX_HOST_FRAMES. A good segment is processed in arrival
 order, in two steps.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
