@@ -65,7 +65,6 @@ module prg_oe_txframe
     logic                       message;          // message or retransmission
     logic                       host;
     logic [CONN_W-1:0]          conn;
-    logic [CONNECTIONS-1:0]     conn_select;
     logic [LENGTH_W-1:0]        length;
     logic                       spec;
     logic [VERDICT_INDEX_W-1:0] vidx;
@@ -114,15 +113,6 @@ module prg_oe_txframe
   logic        [   BEAT_INDEX_W-1:0] beat_r;  // next beat of that frame
   logic                              ready_r;
 
-  // Output register
-  logic                              mac_valid_r;
-  logic        [         BEAT_W-1:0] mac_data_r;
-  logic        [     BEAT_BYTES-1:0] mac_keep_r;
-  logic                              mac_last_r;
-  logic                              mark_forced_r;
-  logic        [       VERDICTS-1:0] mark_select_r;
-  frame_done_t                       tail_r;
-
   // Payload words
   logic                              fetch_slot_r;
   logic        [                1:0] read_pipe_r;
@@ -141,6 +131,7 @@ module prg_oe_txframe
   // Header preparation
   logic                              start_r;
   logic                              start_slot_r;
+  logic        [    CONNECTIONS-1:0] start_select_r;
   conn_setup_t                       start_setup;
   logic        [               15:0] start_ip_total_length;
   logic        [               15:0] start_ip_checksum;
@@ -176,7 +167,6 @@ module prg_oe_txframe
     new_slot.message = grant_message;
     new_slot.host = grant_host;
     new_slot.conn = i_grant.conn;
-    new_slot.conn_select = CONNECTIONS'(1) << i_grant.conn;
     new_slot.length = grant_length;
     new_slot.spec = i_grant.spec;
     new_slot.vidx = i_grant.vidx;
@@ -246,7 +236,6 @@ module prg_oe_txframe
   logic                              at_last;
   logic                              payload_pop;
   logic                              beat_ready;
-  logic                              load;
   logic                              advance;
   logic                              frame_end;
   logic        [         BEAT_W-1:0] beat_data;
@@ -358,10 +347,9 @@ module prg_oe_txframe
       beat_keep = '1;
     end
 
-    load = !mac_valid_r || i_mac_tx_tready;
-    advance = load && active_valid && beat_ready;
-    frame_end = advance && at_last;
   end
+
+  assign frame_end = advance && at_last;
 
   // FRAME SEQUENCE
   // The next grant is taken while the current frame's last beat is being loaded, so its first
@@ -479,8 +467,10 @@ module prg_oe_txframe
     end
   end
 
+  // The connection is decoded from the grant so that the lookup starts from a register
   always_ff @(posedge i_clk) begin
-    start_slot_r <= write_slot_r;
+    start_slot_r   <= write_slot_r;
+    start_select_r <= CONNECTIONS'(1) << i_grant.conn;
   end
 
   prg_oe_txframe_csum #(
@@ -494,7 +484,7 @@ module prg_oe_txframe
       .i_conn_setup     (i_conn_setup),
       .i_start          (start_r),
       .i_start_slot     (start_slot_r),
-      .i_conn_select    (slot_r[start_slot_r].conn_select),
+      .i_conn_select    (start_select_r),
       .i_length         (slot_r[start_slot_r].length),
       .i_seq            (slot_r[start_slot_r].seq),
       .i_ack            (slot_r[start_slot_r].ack),
@@ -578,97 +568,44 @@ module prg_oe_txframe
       .i_beat_pop      (advance && active.host)
   );
 
-  // OUTPUT REGISTER
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mac_valid_r <= 1'b0;
-    end else if (load) begin
-      mac_valid_r <= advance;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      mac_data_r <= beat_data;
-      mac_keep_r <= beat_keep;
-      mac_last_r <= at_last;
-    end
-  end
-
-  // ABORT MARK
-  // The mark is formed from the verdict table in the cycle the last beat is first valid,
-  // through one AND-OR level selected by the frame's verdict index, and held from the next
-  // cycle while the MAC stalls. Taking it from a register instead would make a verdict at the
-  // deadline one cycle late.
-  logic [VERDICTS-1:0] not_pass;
+  // MAC OUTPUT
+  frame_done_t frame_report;
 
   always_comb begin
-    for (int index = 0; index < VERDICTS; index++) begin
-      not_pass[index] = i_verdict_state[index] != VERDICT_PASS;
-    end
+    frame_report            = '0;
+    frame_report.kind       = active.kind;
+    frame_report.conn       = active.conn;
+    frame_report.length     = active.length;
+    frame_report.spec       = active.spec;
+    frame_report.dropped    = active.dropped;
+    frame_report.vidx       = active.vidx;
+    frame_report.desc       = active.desc;
+    frame_report.ack        = active.ack;
+    frame_report.generation = active.generation;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_forced_r <= 1'b0;
-      mark_select_r <= '0;
-    end else if (load) begin
-      mark_forced_r <= frame_end && active.message && active.dropped;
-      mark_select_r <= (frame_end && active.message && active.spec)
-          ? VERDICTS'(1) << active.vidx : '0;
-    end else begin
-      mark_forced_r <= o_mac_tx_tuser;
-      mark_select_r <= '0;
-    end
-  end
-
-  assign o_mac_tx_tvalid = mac_valid_r && i_rst_n;
-  assign o_mac_tx_tdata  = mac_data_r;
-  assign o_mac_tx_tkeep  = mac_keep_r;
-  assign o_mac_tx_tlast  = mac_last_r;
-  assign o_mac_tx_tuser  = mark_forced_r || |(mark_select_r & not_pass);
-
-  // FRAME END REPORT
-  logic transfer_last;
-
-  assign transfer_last = o_mac_tx_tvalid && i_mac_tx_tready && mac_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (frame_end) begin
-      tail_r.kind       <= active.kind;
-      tail_r.conn       <= active.conn;
-      tail_r.length     <= active.length;
-      tail_r.good       <= 1'b1;
-      tail_r.spec       <= active.spec;
-      tail_r.dropped    <= active.dropped;
-      tail_r.vidx       <= active.vidx;
-      tail_r.desc       <= active.desc;
-      tail_r.ack        <= active.ack;
-      tail_r.generation <= active.generation;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (transfer_last) begin
-      o_frame_done      <= tail_r;
-      o_frame_done.good <= !o_mac_tx_tuser;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_frame_done_valid <= 1'b0;
-      o_events <= '0;
-    end else begin
-      o_frame_done_valid <= transfer_last;
-      o_events.message_frame <= transfer_last
-          && (tail_r.kind == FRAME_MESSAGE || tail_r.kind == FRAME_RETRANSMIT);
-      o_events.ack_frame <= transfer_last
-          && (tail_r.kind == FRAME_ACK || tail_r.kind == FRAME_PROBE);
-      o_events.host_frame <= transfer_last && tail_r.kind == FRAME_HOST;
-      o_events.aborted_frame <= transfer_last && o_mac_tx_tuser;
-    end
-  end
+  prg_oe_txframe_out u_out (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_beat_valid      (active_valid && beat_ready),
+      .i_beat_data       (beat_data),
+      .i_beat_keep       (beat_keep),
+      .i_beat_last       (at_last),
+      .i_mark_forced     (active.message && active.dropped),
+      .i_mark_verdict    (active.message && active.spec),
+      .i_frame           (frame_report),
+      .o_advance         (advance),
+      .i_verdict_state   (i_verdict_state),
+      .o_mac_tx_tvalid   (o_mac_tx_tvalid),
+      .i_mac_tx_tready   (i_mac_tx_tready),
+      .o_mac_tx_tdata    (o_mac_tx_tdata),
+      .o_mac_tx_tkeep    (o_mac_tx_tkeep),
+      .o_mac_tx_tlast    (o_mac_tx_tlast),
+      .o_mac_tx_tuser    (o_mac_tx_tuser),
+      .o_frame_done_valid(o_frame_done_valid),
+      .o_frame_done      (o_frame_done),
+      .o_events          (o_events)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -677,20 +614,6 @@ module prg_oe_txframe
       i_grant_valid && !o_grant_ready |=> i_grant_valid && $stable(
       i_grant
   ));
-
-  mac_held_while_stalled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mac_tx_tvalid && !i_mac_tx_tready |=> o_mac_tx_tvalid && $stable(
-      {o_mac_tx_tdata, o_mac_tx_tkeep, o_mac_tx_tlast, o_mac_tx_tuser}
-  ));
-
-  no_gap_inside_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mac_tx_tvalid && i_mac_tx_tready && !o_mac_tx_tlast |=> o_mac_tx_tvalid);
-
-  mark_only_on_last_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mac_tx_tvalid && o_mac_tx_tuser |-> o_mac_tx_tlast);
 
   payload_sum_before_checksum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -35,6 +35,7 @@ module prg_oe_txframe_host
   logic [        PTR_W-1:0] write_ptr_r;
   logic [        PTR_W-1:0] commit_ptr_r;
   logic [        PTR_W-1:0] read_ptr_r;
+  logic [         ADDR_W:0] used_r;  // words between the read and write pointers
   logic [         ADDR_W:0] frame_words_r;
   logic                     discard_r;
   logic                     ready_r;
@@ -44,18 +45,16 @@ module prg_oe_txframe_host
   logic                     write;
   logic                     commit;
   logic                     drop;
-
-  logic [        PTR_W-1:0] write_ptr_nxt;
-  logic [        PTR_W-1:0] commit_ptr_nxt;
-  logic [        PTR_W-1:0] read_ptr_nxt;
-  logic [         ADDR_W:0] frame_words_nxt;
-  logic                     discard_nxt;
-  logic                     ready_nxt;
-  logic [        PTR_W-1:0] used_nxt;
-
   logic                     fetch;
   logic [FRAME_COUNT_W-1:0] frame_count;
-  logic [FRAME_COUNT_W-1:0] frame_count_nxt;
+
+  logic [        PTR_W-1:0] write_ptr_nxt;
+  logic [         ADDR_W:0] used_nxt;
+  logic [         ADDR_W:0] frame_words_nxt;
+  logic                     discard_nxt;
+  logic                     frame_full_nxt;
+  logic                     buffer_full_nxt;
+  logic                     frames_full_nxt;
 
   assign o_host_tx_tready = ready_r && i_rst_n;
 
@@ -69,13 +68,14 @@ module prg_oe_txframe_host
     drop = beat_in && !discard_r && overlong;
 
     write_ptr_nxt = write_ptr_r;
+    used_nxt = used_r - (ADDR_W + 1)'(fetch);
     if (drop) begin
       write_ptr_nxt = commit_ptr_r;
+      used_nxt = used_r - frame_words_r - (ADDR_W + 1)'(fetch);
     end else if (write) begin
       write_ptr_nxt = write_ptr_r + 1'b1;
+      used_nxt = used_r + (ADDR_W + 1)'(!fetch);
     end
-    commit_ptr_nxt = commit ? write_ptr_r + 1'b1 : commit_ptr_r;
-    read_ptr_nxt = read_ptr_r + PTR_W'(fetch);
 
     frame_words_nxt = frame_words_r;
     if (commit || drop) begin
@@ -91,12 +91,16 @@ module prg_oe_txframe_host
       discard_nxt = 1'b0;
     end
 
-    // A frame that already fills the buffer keeps tready high so that its next beat can be seen
-    // and dropped, since no send can ever make room for it.
-    frame_count_nxt = frame_count + FRAME_COUNT_W'(commit) - FRAME_COUNT_W'(i_take);
-    used_nxt = write_ptr_nxt - read_ptr_nxt;
-    ready_nxt = discard_nxt || frame_words_nxt == (ADDR_W + 1)'(WORDS)
-        || (used_nxt != PTR_W'(WORDS) && frame_count_nxt != FRAME_COUNT_W'(FRAMES));
+    // The ready register is formed from comparisons of registers, so the input handshake only
+    // selects among them. A frame that already fills the buffer keeps tready high so that its
+    // next beat can be seen and dropped, since no send can ever make room for it.
+    frame_full_nxt = !commit && !drop
+        && (write ? frame_words_r == (ADDR_W + 1)'(WORDS - 1) : overlong);
+    buffer_full_nxt = !drop
+        && ((used_r == (ADDR_W + 1)'(WORDS) && write == fetch)
+            || (used_r == (ADDR_W + 1)'(WORDS - 1) && write && !fetch));
+    frames_full_nxt = (frame_count == FRAME_COUNT_W'(FRAMES) && commit == i_take)
+        || (frame_count == FRAME_COUNT_W'(FRAMES - 1) && commit && !i_take);
   end
 
   always_ff @(posedge i_clk) begin
@@ -104,18 +108,21 @@ module prg_oe_txframe_host
       write_ptr_r   <= '0;
       commit_ptr_r  <= '0;
       read_ptr_r    <= '0;
+      used_r        <= '0;
       frame_words_r <= '0;
       discard_r     <= 1'b0;
       ready_r       <= 1'b1;
       o_pending     <= 1'b0;
     end else begin
-      write_ptr_r   <= write_ptr_nxt;
-      commit_ptr_r  <= commit_ptr_nxt;
-      read_ptr_r    <= read_ptr_nxt;
+      write_ptr_r <= write_ptr_nxt;
+      commit_ptr_r <= commit ? write_ptr_r + 1'b1 : commit_ptr_r;
+      read_ptr_r <= read_ptr_r + PTR_W'(fetch);
+      used_r <= used_nxt;
       frame_words_r <= frame_words_nxt;
-      discard_r     <= discard_nxt;
-      ready_r       <= ready_nxt;
-      o_pending     <= frame_count_nxt != '0;
+      discard_r <= discard_nxt;
+      ready_r <= discard_nxt || frame_full_nxt || (!buffer_full_nxt && !frames_full_nxt);
+      o_pending     <= commit || frame_count > FRAME_COUNT_W'(1)
+          || (frame_count == FRAME_COUNT_W'(1) && !i_take);
     end
   end
 
@@ -209,7 +216,7 @@ module prg_oe_txframe_host
 
   buffer_never_overruns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      PTR_W'(write_ptr_r - read_ptr_r) <= PTR_W'(WORDS));
+      used_r <= (ADDR_W + 1)'(WORDS) && PTR_W'(write_ptr_r - read_ptr_r) == PTR_W'(used_r));
 
   committed_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -249,16 +249,25 @@ class TxframeBench:
     def new_ack(self, kind=FRAME_ACK):
         rng = self.rng
         self.serial += 1
-        return Frame(kind=kind, conn=rng.randrange(self.connections), serial=self.serial, seq=rng.getrandbits(32),
-                     ack=rng.getrandbits(32), generation=rng.getrandbits(2), desc=rng.getrandbits(6),
-                     vidx=rng.randrange(VERDICTS), word_offset=rng.randrange(self.region))
+        return self.unused_fields(Frame(kind=kind, conn=rng.randrange(self.connections), serial=self.serial,
+                                        seq=rng.getrandbits(32), ack=rng.getrandbits(32),
+                                        generation=rng.getrandbits(2), desc=rng.getrandbits(6),
+                                        vidx=rng.randrange(VERDICTS), word_offset=rng.randrange(self.region)))
 
     def new_host_grant(self):
         rng = self.rng
         self.serial += 1
-        return Frame(kind=FRAME_HOST, conn=rng.randrange(self.connections), serial=self.serial,
-                     ack=rng.getrandbits(32), generation=rng.getrandbits(2), desc=rng.getrandbits(6),
-                     vidx=rng.randrange(VERDICTS))
+        return self.unused_fields(Frame(kind=FRAME_HOST, conn=rng.randrange(self.connections), serial=self.serial,
+                                        seq=rng.getrandbits(32), ack=rng.getrandbits(32),
+                                        generation=rng.getrandbits(2), desc=rng.getrandbits(6),
+                                        vidx=rng.randrange(VERDICTS)))
+
+    def unused_fields(self, frame):
+        """Random speculative, complete, dropped and sum fields, which a frame without payload ignores."""
+        rng = self.rng
+        frame.spec, frame.complete, frame.dropped = rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(1)
+        frame.noise_sum = rng.getrandbits(16)
+        return frame
 
     def host_frame(self, beats):
         rng = self.rng
@@ -631,6 +640,8 @@ class TxframeBench:
             return
         if not (dut.i_host_tx_tvalid.value and dut.o_host_tx_tready.value):
             self.stats["host beats held"] += 1
+            if self.host_commits - self.host_takes == 8:
+                self.stats["host beats held with 8 frames buffered"] += 1
             return
         beats, index, _ = self.writing
         self.writing[1] += 1
@@ -846,7 +857,17 @@ async def host_frames(dut):
     bench.host_gap = 0.2
     await bench.run()
     assert bench.stats["host frames"] == sent, f"{bench.stats['host frames']} host frames of {sent}"
-    bench.require("host frames refused as too long", "host beats held")
+
+    # More short frames than the buffer keeps lengths for, written before any of them is granted
+    for _ in range(20):
+        bench.host_frames.append(bench.host_frame(rng.choice([1, 2])))
+    bench.host_gap = 0.0
+    for _ in range(80):
+        await bench.step()
+    bench.use([bench.new_host_grant() for _ in range(20)])
+    await bench.run()
+    assert bench.stats["host frames"] == sent + 20, f"{bench.stats['host frames']} host frames of {sent + 20}"
+    bench.require("host frames refused as too long", "host beats held", "host beats held with 8 frames buffered")
     bench.finish()
 
 
@@ -895,7 +916,8 @@ def main():
     args = parser.parse_args()
     rtl = Path(args.rtl).resolve()
     sources = [rtl / name for name in ("prg_oe_pkg.sv", "prg_fifo.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.sv",
-                                       "prg_oe_txframe_csum.sv", "prg_oe_txframe_host.sv", "prg_oe_txframe.sv")]
+                                       "prg_oe_txframe_csum.sv", "prg_oe_txframe_host.sv", "prg_oe_txframe_out.sv",
+                                       "prg_oe_txframe.sv")]
     sources.append(here / "prg_oe_txframe_tb.sv")
     outcome = []
     for config_name in args.config or list(CONFIGS):

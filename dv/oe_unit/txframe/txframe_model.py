@@ -192,6 +192,7 @@ class Frame:
     end_ok: int = 1
     end_offset: int = 0          # cycle of the end event after the grant is first presented
     end_choice: int = -1         # that cycle when the test fixes it
+    noise_sum: int = 0           # sum field of a grant that carries no payload, to be ignored
     verdict_plan: str = "none"
     host_beats: list = field(default_factory=list)   # (data, keep) of a host frame
     serial: int = 0
@@ -215,7 +216,7 @@ class Frame:
     def grant_word(self):
         values = dict(self.__dict__)
         values["length"] = self.length
-        values["sum"] = self.sum() if self.complete else 0
+        values["sum"] = (self.sum() if self.complete else 0) if self.message else self.noise_sum
         values["dropped"] = self.dropped if self.complete else 0
         return GRANT.pack(values)
 

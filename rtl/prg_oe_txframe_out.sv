@@ -1,0 +1,150 @@
+// MAC transmit output register, abort mark and frame-end report of the frame builder.
+module prg_oe_txframe_out
+  import prg_oe_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // NEXT BEAT
+    input logic i_beat_valid,
+    input logic [BEAT_W-1:0] i_beat_data,
+    input logic [BEAT_BYTES-1:0] i_beat_keep,
+    input logic i_beat_last,
+    input logic i_mark_forced,  // dropped message
+    input logic i_mark_verdict,  // speculative message
+    input frame_done_t i_frame,  // report fields, good ignored
+    output logic o_advance,
+    // VERDICTS
+    input verdict_state_e i_verdict_state[VERDICTS],
+    // MAC TRANSMIT OUT
+    output logic o_mac_tx_tvalid,
+    input logic i_mac_tx_tready,
+    output logic [BEAT_W-1:0] o_mac_tx_tdata,
+    output logic [BEAT_BYTES-1:0] o_mac_tx_tkeep,
+    output logic o_mac_tx_tlast,
+    output logic o_mac_tx_tuser,
+    // FRAME END
+    output logic o_frame_done_valid,
+    output frame_done_t o_frame_done,
+    output txframe_events_t o_events
+);
+
+  logic                         load;
+  logic                         mac_valid_r;
+  logic        [    BEAT_W-1:0] mac_data_r;
+  logic        [BEAT_BYTES-1:0] mac_keep_r;
+  logic                         mac_last_r;
+  logic                         mark_forced_r;
+  logic        [  VERDICTS-1:0] mark_select_r;
+  frame_done_t                  tail_r;
+
+  // The MAC handshake reaches the builder only as this load enable
+  assign load = !mac_valid_r || i_mac_tx_tready;
+  assign o_advance = load && i_beat_valid;
+
+  // OUTPUT REGISTER
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_valid_r <= 1'b0;
+    end else if (load) begin
+      mac_valid_r <= i_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_advance) begin
+      mac_data_r <= i_beat_data;
+      mac_keep_r <= i_beat_keep;
+      mac_last_r <= i_beat_last;
+    end
+  end
+
+  assign o_mac_tx_tvalid = mac_valid_r && i_rst_n;
+  assign o_mac_tx_tdata  = mac_data_r;
+  assign o_mac_tx_tkeep  = mac_keep_r;
+  assign o_mac_tx_tlast  = mac_last_r;
+
+  // ABORT MARK
+  // The mark is formed from the verdict table in the cycle the last beat is first valid,
+  // through one AND-OR level selected by the frame's verdict index, and held from the next
+  // cycle while the MAC stalls. Taking it from a register instead would make a verdict at the
+  // deadline one cycle late.
+  logic [VERDICTS-1:0] not_pass;
+
+  always_comb begin
+    for (int index = 0; index < VERDICTS; index++) begin
+      not_pass[index] = i_verdict_state[index] != VERDICT_PASS;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_forced_r <= 1'b0;
+      mark_select_r <= '0;
+    end else if (load) begin
+      mark_forced_r <= o_advance && i_beat_last && i_mark_forced;
+      mark_select_r <= (o_advance && i_beat_last && i_mark_verdict)
+          ? VERDICTS'(1) << i_frame.vidx : '0;
+    end else begin
+      mark_forced_r <= o_mac_tx_tuser;
+      mark_select_r <= '0;
+    end
+  end
+
+  assign o_mac_tx_tuser = mark_forced_r || |(mark_select_r & not_pass);
+
+  // FRAME END REPORT
+  logic transfer_last;
+
+  assign transfer_last = o_mac_tx_tvalid && i_mac_tx_tready && mac_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_advance && i_beat_last) begin
+      tail_r <= i_frame;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (transfer_last) begin
+      o_frame_done      <= tail_r;
+      o_frame_done.good <= !o_mac_tx_tuser;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_frame_done_valid <= 1'b0;
+      o_events <= '0;
+    end else begin
+      o_frame_done_valid <= transfer_last;
+      o_events.message_frame <= transfer_last
+          && (tail_r.kind == FRAME_MESSAGE || tail_r.kind == FRAME_RETRANSMIT);
+      o_events.ack_frame <= transfer_last
+          && (tail_r.kind == FRAME_ACK || tail_r.kind == FRAME_PROBE);
+      o_events.host_frame <= transfer_last && tail_r.kind == FRAME_HOST;
+      o_events.aborted_frame <= transfer_last && o_mac_tx_tuser;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  mac_held_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_tx_tvalid && !i_mac_tx_tready |=> o_mac_tx_tvalid && $stable(
+      {o_mac_tx_tdata, o_mac_tx_tkeep, o_mac_tx_tlast, o_mac_tx_tuser}
+  ));
+
+  no_gap_inside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_tx_tvalid && i_mac_tx_tready && !o_mac_tx_tlast |=> o_mac_tx_tvalid);
+
+  mark_only_on_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_tx_tvalid && o_mac_tx_tuser |-> o_mac_tx_tlast);
+
+  keep_from_byte_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mac_tx_tvalid |-> o_mac_tx_tkeep[0] && ((o_mac_tx_tkeep & (o_mac_tx_tkeep + 1'b1)) == '0)
+      && (o_mac_tx_tlast || &o_mac_tx_tkeep));
+`endif
+
+endmodule
