@@ -346,7 +346,6 @@ module prg_oe_txframe
     end else begin
       beat_keep = '1;
     end
-
   end
 
   assign frame_end = advance && at_last;
@@ -499,8 +498,8 @@ module prg_oe_txframe
 
   // PAYLOAD READS
   // Reads run in frame order, one slot after the other, and only while the queue has room for
-  // every word in flight, so the MAC handshake never reaches the read port.
-  // A view of the whole slot, of which the reads use the connection and word fields
+  // every word in flight, so the MAC handshake never reaches the read port. Of the slot view,
+  // the reads use only the connection and word fields.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t fetch_entry;
   /* verilator lint_on UNUSEDSIGNAL */

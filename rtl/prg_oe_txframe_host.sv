@@ -202,6 +202,12 @@ module prg_oe_txframe_host
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Host frames are sent byte for byte, so their tkeep must already have the MAC's form
+  host_keep_from_byte_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_in |-> i_host_tx_tkeep[0] && ((i_host_tx_tkeep & (i_host_tx_tkeep + 1'b1)) == '0)
+      && (i_host_tx_tlast || &i_host_tx_tkeep));
+
   take_only_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !frames_empty);
 
