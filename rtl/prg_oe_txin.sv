@@ -1,0 +1,451 @@
+// Message input: framing checks, payload sum, send-buffer writes and the verdict queue.
+module prg_oe_txin
+  import prg_oe_pkg::*;
+#(
+    parameter int unsigned CONNECTIONS = 8
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    // MESSAGE IN
+    input  logic                             i_msg_tvalid,
+    output logic                             o_msg_tready,
+    input  logic           [     BEAT_W-1:0] i_msg_tdata,
+    input  logic                             i_msg_tlast,
+    input  logic           [ MSG_USER_W-1:0] i_msg_tuser,
+    // VERDICT IN
+    input  logic                             i_verdict_valid,
+    output logic                             o_verdict_ready,
+    input  logic                             i_verdict_pass,
+    // STATE OF THE ENGINE
+    input  logic           [CONNECTIONS-1:0] i_conn_ready,
+    input  logic           [     TIME_W-1:0] i_time,
+    input  logic           [            7:0] i_verdict_latency,
+    // SEND BUFFER
+    output logic                             o_start_valid,
+    output msg_start_t                       o_start,
+    output logic                             o_write_valid,
+    output logic           [     BEAT_W-1:0] o_write_data,
+    output logic                             o_end_valid,
+    output msg_end_t                         o_end,
+    // VERDICT TABLE
+    output verdict_state_e                   o_verdict_state   [VERDICTS],
+    input  logic                             i_frame_done_valid,
+    input  frame_done_t                      i_frame_done,
+    input  logic                             i_discard_valid,
+    input  discard_t                         i_discard,
+    // EVENT COUNTS
+    output txin_events_t                     o_events
+);
+
+  localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
+  localparam int unsigned WORDS_PER_BEAT = BEAT_W / SUM_W;
+  localparam int unsigned BEATS_W = $clog2(2 * MAX_MESSAGE_BEATS + 1);  // beats of any tuser length
+  localparam int unsigned DELAY_W = 11;  // signed cycle offsets of the due time
+  localparam logic signed [DELAY_W-1:0] EARLIEST_DELAY = 1;
+  localparam logic signed [DELAY_W-1:0] START_LEAD = 3;  // cycles from arbitration to first beat
+
+  typedef enum logic [1:0] {
+    INPUT_IDLE    = 2'd0,  // waiting for a first beat
+    INPUT_RECEIVE = 2'd1,  // beats of an accepted message
+    INPUT_DISCARD = 2'd2   // beats of a dropped message, up to its tlast
+  } input_state_e;
+
+  typedef logic [VERDICTS-1:0] verdict_mask_t;
+
+  // ONES' COMPLEMENT SUM
+  // Carry-save rows work modulo 2^16 - 1 when the carry out of bit 15 wraps into bit 0, so nine
+  // words reduce to two with four full-adder rows and only the final add propagates a carry.
+  typedef logic [SUM_W-1:0] word_t;
+
+  function automatic logic [2*SUM_W-1:0] carry_save(input word_t first, input word_t second,
+                                                    input word_t third);
+    word_t sum;
+    word_t carry;
+    sum   = first ^ second ^ third;
+    carry = (first & second) | (first & third) | (second & third);
+    return {sum, carry[SUM_W-2:0], carry[SUM_W-1]};
+  endfunction
+
+  function automatic word_t beat_sum(input word_t running, input logic [BEAT_W-1:0] data);
+    word_t row0[9];
+    word_t row1[6];
+    word_t row2[4];
+    word_t row3[3];
+    word_t row4[2];
+    row0[0] = running;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      row0[word+1] = {data[16*word+:8], data[16*word+8+:8]};  // byte 2k is the high byte
+    end
+    for (int group = 0; group < 3; group++) begin
+      {row1[2*group], row1[2*group+1]} =
+          carry_save(row0[3*group], row0[3*group+1], row0[3*group+2]);
+    end
+    {row2[0], row2[1]} = carry_save(row1[0], row1[1], row1[2]);
+    {row2[2], row2[3]} = carry_save(row1[3], row1[4], row1[5]);
+    {row3[0], row3[1]} = carry_save(row2[0], row2[1], row2[2]);
+    row3[2] = row2[3];
+    {row4[0], row4[1]} = carry_save(row3[0], row3[1], row3[2]);
+    return ones_add(row4[0], row4[1]);
+  endfunction
+
+  function automatic verdict_mask_t lowest_free(input verdict_mask_t free);
+    return free & (~free + 1'b1);
+  endfunction
+
+  function automatic logic [VERDICT_INDEX_W-1:0] verdict_index(input verdict_mask_t onehot);
+    logic [VERDICT_INDEX_W-1:0] index;
+    index = '0;
+    for (int entry = 0; entry < VERDICTS; entry++) begin
+      index |= onehot[entry] ? VERDICT_INDEX_W'(entry) : '0;
+    end
+    return index;
+  endfunction
+
+  // STATE
+  input_state_e state_r;
+  logic [BEATS_W-1:0] expected_r;  // beats still due up to the expected last beat
+  logic [BEAT_BYTES_W-1:0] last_byte_r;  // index of the last payload byte in the last beat
+  logic [CONN_W-1:0] conn_r;
+  word_t sum_r;
+  logic end_valid_r;
+  msg_end_t end_r;
+  txin_events_t events_r;
+  verdict_state_e verdict_r[VERDICTS];
+  verdict_mask_t done_r;
+
+  // FIRST BEAT FIELDS
+  logic [LENGTH_W-1:0] tuser_length;
+  logic [CONN_W-1:0] tuser_conn;
+  logic tuser_spec;
+  logic [BEATS_W-1:0] tuser_beats;
+  logic length_ok;
+  logic conn_in_range;
+  logic conn_ok;
+  logic start_ok;
+
+  assign tuser_length = i_msg_tuser[MSG_USER_LENGTH_LSB+:LENGTH_W];
+  assign tuser_conn = i_msg_tuser[MSG_USER_CONN_LSB+:CONN_W];
+  assign tuser_spec = i_msg_tuser[MSG_USER_SPEC_BIT];
+  assign tuser_beats = BEATS_W'(({1'b0, tuser_length} + (LENGTH_W + 1)'(BEAT_BYTES - 1))
+      >> BEAT_BYTES_W);
+  assign length_ok = tuser_length != '0 && 32'(tuser_length) <= MAX_MESSAGE_BYTES;
+  assign conn_in_range = 32'(tuser_conn) < CONNECTIONS;
+  assign conn_ok = conn_in_range && i_conn_ready[CONN_BITS'(tuser_conn)];
+  assign start_ok = length_ok && conn_ok;
+
+  // HANDSHAKE
+  logic verdict_transfer;
+  logic full;
+  logic transfer;
+  logic first_beat;
+  logic body_beat;
+  logic expected_last;
+
+  assign o_msg_tready = i_rst_n && (expected_r != '0 || !full);
+  assign transfer = i_msg_tvalid && o_msg_tready;
+  assign first_beat = transfer && state_r == INPUT_IDLE;
+  assign body_beat = transfer && state_r == INPUT_RECEIVE;
+  assign expected_last = expected_r == BEATS_W'(1);
+
+  // DUE TIME
+  // The earliest arbitration cycle is the latest of the cycle after the first beat, the one
+  // that lets the payload sum arrive, and for a speculative message the one that puts the last
+  // frame beat after the verdict. The three candidates are added to the time in parallel.
+  logic signed [DELAY_W-1:0] delay_beats;
+  logic signed [DELAY_W-1:0] delay_verdict;
+  logic [LENGTH_W:0] frame_bytes;
+  logic [TIME_W-1:0] due_earliest;
+  logic [TIME_W-1:0] due_beats;
+  logic [TIME_W-1:0] due_verdict;
+  logic beats_later;
+  logic verdict_later;
+
+  always_comb begin
+    frame_bytes = {1'b0, tuser_length} + (LENGTH_W + 1)'(HEADER_BYTES + BEAT_BYTES - 1);
+    delay_beats = signed'(DELAY_W'(tuser_beats)) - START_LEAD;
+    delay_verdict = signed'(DELAY_W'(i_verdict_latency)) + 2
+        - signed'(DELAY_W'(frame_bytes >> BEAT_BYTES_W)) - START_LEAD;
+    due_earliest = i_time + TIME_W'(EARLIEST_DELAY);
+    due_beats = i_time + TIME_W'(delay_beats);
+    due_verdict = i_time + TIME_W'(delay_verdict);
+    beats_later = delay_beats > EARLIEST_DELAY;
+    verdict_later = tuser_spec && delay_verdict > EARLIEST_DELAY && delay_verdict > delay_beats;
+  end
+
+  // SEND-BUFFER STREAM
+  verdict_mask_t free_entries;
+  verdict_mask_t allocate;
+
+  assign allocate = lowest_free(free_entries);
+
+  always_comb begin
+    o_start_valid  = first_beat && start_ok;
+    o_start.conn   = tuser_conn;
+    o_start.length = tuser_length;
+    o_start.spec   = tuser_spec;
+    o_start.vidx   = verdict_index(allocate);
+    if (verdict_later) begin
+      o_start.due_time = due_verdict;
+    end else if (beats_later) begin
+      o_start.due_time = due_beats;
+    end else begin
+      o_start.due_time = due_earliest;
+    end
+    o_write_valid = o_start_valid || body_beat;
+    o_write_data  = i_msg_tdata;
+  end
+
+  // MESSAGE STATE
+  input_state_e state_nxt;
+  logic [BEATS_W-1:0] expected_nxt;
+  logic end_nxt;
+  logic end_ok_nxt;
+  txin_events_t events_nxt;
+
+  always_comb begin
+    state_nxt    = state_r;
+    expected_nxt = (transfer && expected_r != '0) ? expected_r - 1'b1 : expected_r;
+    end_nxt      = 1'b0;
+    end_ok_nxt   = 1'b0;
+    events_nxt   = '0;
+
+    case (state_r)
+      INPUT_IDLE: begin
+        if (first_beat) begin
+          expected_nxt = (tuser_beats != '0) ? tuser_beats - 1'b1 : '0;
+          if (!length_ok) begin
+            events_nxt.drop_length = 1'b1;
+          end else if (!conn_ok) begin
+            events_nxt.drop_connection = 1'b1;
+          end
+          if (!start_ok) begin
+            state_nxt = i_msg_tlast ? INPUT_IDLE : INPUT_DISCARD;
+          end else if (tuser_beats == BEATS_W'(1)) begin
+            end_nxt    = 1'b1;
+            end_ok_nxt = i_msg_tlast;
+            events_nxt.accepted = i_msg_tlast;
+            events_nxt.drop_long = !i_msg_tlast;
+            state_nxt = i_msg_tlast ? INPUT_IDLE : INPUT_DISCARD;
+          end else if (i_msg_tlast) begin
+            end_nxt = 1'b1;
+            events_nxt.drop_short = 1'b1;
+          end else begin
+            state_nxt = INPUT_RECEIVE;
+          end
+        end
+      end
+      INPUT_RECEIVE: begin
+        if (!i_msg_tvalid) begin
+          end_nxt = 1'b1;
+          events_nxt.drop_gap = 1'b1;
+          state_nxt = INPUT_DISCARD;
+        end else if (expected_last) begin
+          end_nxt    = 1'b1;
+          end_ok_nxt = i_msg_tlast;
+          events_nxt.accepted = i_msg_tlast;
+          events_nxt.drop_long = !i_msg_tlast;
+          state_nxt = i_msg_tlast ? INPUT_IDLE : INPUT_DISCARD;
+        end else if (i_msg_tlast) begin
+          end_nxt = 1'b1;
+          events_nxt.drop_short = 1'b1;
+          state_nxt = INPUT_IDLE;
+        end
+      end
+      default: begin
+        if (transfer && i_msg_tlast) begin
+          state_nxt = INPUT_IDLE;
+        end
+      end
+    endcase
+
+    // A message that ends before its expected count no longer holds the ready high.
+    if (state_nxt == INPUT_IDLE) begin
+      expected_nxt = '0;
+    end
+
+    events_nxt.verdict_pass   = verdict_transfer && i_verdict_pass;
+    events_nxt.verdict_cancel = verdict_transfer && !i_verdict_pass;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= INPUT_IDLE;
+      expected_r  <= '0;
+      end_valid_r <= 1'b0;
+    end else begin
+      state_r     <= state_nxt;
+      expected_r  <= expected_nxt;
+      end_valid_r <= end_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_beat) begin
+      last_byte_r <= BEAT_BYTES_W'(tuser_length - 1'b1);
+      conn_r      <= tuser_conn;
+    end
+  end
+
+  // PAYLOAD SUM
+  // Bytes past the length in the last beat count as zero, which also pads an odd length.
+  logic [BEAT_BYTES_W-1:0] last_byte;
+  logic [BEAT_W-1:0] payload;
+  word_t sum_nxt;
+
+  always_comb begin
+    last_byte = first_beat ? BEAT_BYTES_W'(tuser_length - 1'b1) : last_byte_r;
+    payload   = i_msg_tdata;
+    if ((first_beat && tuser_beats == BEATS_W'(1)) || (body_beat && expected_last)) begin
+      for (int byte_index = 0; byte_index < BEAT_BYTES; byte_index++) begin
+        if (BEAT_BYTES_W'(byte_index) > last_byte) begin
+          payload[8*byte_index+:8] = '0;
+        end
+      end
+    end
+    sum_nxt = beat_sum(first_beat ? '0 : sum_r, payload);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (first_beat || body_beat) begin
+      sum_r <= sum_nxt;
+    end
+  end
+
+  // END EVENT
+  msg_end_t end_nxt_fields;
+
+  always_comb begin
+    end_nxt_fields.conn = first_beat ? tuser_conn : conn_r;
+    end_nxt_fields.ok   = end_ok_nxt;
+    end_nxt_fields.sum  = sum_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (end_nxt) begin
+      end_r <= end_nxt_fields;
+    end
+  end
+
+  assign o_end_valid = end_valid_r;
+  assign o_end = end_r;
+
+  // VERDICT QUEUE
+  // Entries are taken from the free ones, and the order of the verdicts is kept by a queue of
+  // the entries still waiting for theirs.
+  logic waiting_empty;
+  logic [VERDICT_INDEX_W-1:0] waiting_head;
+  logic allocate_valid;
+  logic unused_waiting_full;
+  logic [$clog2(VERDICTS+1)-1:0] unused_waiting_count;
+
+  assign allocate_valid   = first_beat && tuser_spec;
+  assign o_verdict_ready  = i_rst_n && !waiting_empty;
+  assign verdict_transfer = i_verdict_valid && o_verdict_ready;
+
+  prg_fifo #(
+      .DEPTH(VERDICTS),
+      .WIDTH(VERDICT_INDEX_W)
+  ) u_waiting (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (allocate_valid),
+      .i_data (verdict_index(allocate)),
+      .i_pop  (verdict_transfer),
+      .o_data (waiting_head),
+      .o_empty(waiting_empty),
+      .o_full (unused_waiting_full),
+      .o_count(unused_waiting_count)
+  );
+
+  for (genvar entry = 0; entry < VERDICTS; entry++) begin : g_verdict
+    logic discarded;
+    logic sent;
+    logic done_nxt;
+    verdict_state_e verdict_nxt;
+
+    assign free_entries[entry] = verdict_r[entry] == VERDICT_FREE;
+    assign discarded = i_discard_valid && i_discard.spec
+        && i_discard.vidx == VERDICT_INDEX_W'(entry);
+    assign sent = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE
+        && i_frame_done.spec && (i_frame_done.good || i_frame_done.dropped)
+        && i_frame_done.vidx == VERDICT_INDEX_W'(entry);
+
+    always_comb begin
+      verdict_nxt = verdict_r[entry];
+      done_nxt    = done_r[entry] || discarded || sent;
+      if (allocate_valid && allocate[entry]) begin
+        verdict_nxt = VERDICT_WAITING;
+        done_nxt    = !start_ok;
+      end else if (verdict_transfer && waiting_head == VERDICT_INDEX_W'(entry)) begin
+        verdict_nxt = i_verdict_pass ? VERDICT_PASS : VERDICT_CANCEL;
+      end
+      if (verdict_nxt != VERDICT_WAITING && done_nxt) begin
+        verdict_nxt = VERDICT_FREE;
+        done_nxt    = 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        verdict_r[entry] <= VERDICT_FREE;
+        done_r[entry]    <= 1'b0;
+      end else begin
+        verdict_r[entry] <= verdict_nxt;
+        done_r[entry]    <= done_nxt;
+      end
+    end
+
+    assign o_verdict_state[entry] = verdict_r[entry];
+
+    // ASSERTIONS
+`ifndef SYNTHESIS
+    done_only_when_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        discarded || sent |-> verdict_r[entry] != VERDICT_FREE && !done_r[entry]);
+`endif
+  end
+
+  assign full = free_entries == '0;
+
+  // EVENT COUNTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r <= events_nxt;
+    end
+  end
+
+  assign o_events = events_r;
+
+  // Fields that only the other units use
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_frame_done.conn,
+    i_frame_done.length,
+    i_frame_done.desc,
+    i_frame_done.ack,
+    i_frame_done.generation,
+    i_discard.conn,
+    i_discard.dropped
+  };
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  beats_consecutive_or_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == INPUT_RECEIVE |-> o_msg_tready);
+
+  allocation_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate_valid |-> !full);
+
+  ready_held_within_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_beat && tuser_beats > BEATS_W'(1) && !i_msg_tlast |=> o_msg_tready);
+
+  due_after_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_valid |-> o_start.due_time != i_time);
+`endif
+
+endmodule
