@@ -924,10 +924,15 @@ def main():
         params = CONFIGS[config_name]
         build_dir = Path(args.build).resolve() / config_name
         runner = get_runner("verilator")
-        runner.build(sources=sources, includes=[rtl], hdl_toplevel="prg_oe_txframe_tb", parameters=params,
-                     build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
-                                 "-Werror-USERFATAL"],
-                     build_dir=build_dir, timescale=("1ns", "1ps"))
+        try:
+            runner.build(sources=sources, includes=[rtl], hdl_toplevel="prg_oe_txframe_tb", parameters=params,
+                         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+                                     "-Werror-USERFATAL"],
+                         build_dir=build_dir, timescale=("1ns", "1ps"))
+        except BaseException as error:  # the runner raises SystemExit when Verilator fails
+            print(f"{config_name}: build failed: {error}")
+            outcome += [(config_name, test, "not run") for test in args.test or TESTS]
+            continue
         for test in args.test or TESTS:
             results = build_dir / f"results_{test}.xml"
             results.unlink(missing_ok=True)
