@@ -282,7 +282,10 @@ The verdict port is registered once. A verdict transferred in cycle V is
 known to the frame builder from cycle V + 1. The abort mark of a speculative
 frame is decided in the cycle in which its last beat is first valid, and is
 then held until that beat is transferred. The mark is set unless the verdict
-is known and is pass. With the frame start rule above, a verdict transferred
+is known and is pass. Because the mark must follow a verdict known in that
+same cycle, ``o_mac_tx_tuser`` is driven through one multiplexer from the
+verdict register rather than straight from a flop, and the port has its own
+output delay budget in the layout constraints. With the frame start rule above, a verdict transferred
 no later than cycle VERDICT_LATENCY (counted from the message's first beat) is
 always in time, and the frame ends according to it.
 
@@ -406,9 +409,10 @@ aborted.
 
 Host frames from ``i_host_tx_*`` are sent byte for byte. A host frame is
 buffered whole and starts only when its last beat is in the buffer, so it is
-gapless on the MAC stream whatever the host does. A host frame longer than
-the host transmit buffer (128 beats) is discarded at its last beat and is not
-sent. Host frames are never aborted.
+gapless on the MAC stream whatever the host does. The buffer holds 128 beats
+and at most 8 frames, and ``o_host_tx_tready`` is low while either limit is
+reached. A host frame longer than 128 beats is discarded at its last beat,
+is not sent and is not counted. Host frames are never aborted.
 
 Sequence numbers
 ----------------
@@ -795,6 +799,11 @@ Connection registers
 
 The setup registers (0x04 to 0x20) reset to zero. A write to them answers
 SLVERR and changes nothing while the connection is not closed.
+
+LOCAL_MAC_HI, LOCAL_MAC_LO, LOCAL_IP and IP_CONFIG go into frame headers
+whose checksum parts are prepared up to two cycles ahead, so software must not
+write them while any connection is established. A frame sent during such a
+write can carry a header that disagrees with its checksum.
 
 Counters
 ~~~~~~~~
