@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Build the order-entry engine with Verilator and run its top-level cocotb tests.
 
-Usage: python3 dv/oe/run.py [--build DIR] [--only NAME,...] [--sets NAME,...] [--coverage] [--jobs N] [--list]
+Usage: python3 dv/oe/run.py [--build DIR] [--rtl DIR] [--only NAME,...] [--sets NAME,...] [--coverage] [--jobs N] [--list]
 """
 
 import argparse
@@ -69,27 +69,38 @@ STATS_FILE = "stats.jsonl"
 RESULTS_FILE = "results.txt"
 
 
-def rtl_sources():
+def rtl_folder(option):
+    """The folder that holds prg_oe.f and the sources; a repository root is also accepted."""
+    folder = Path(option).resolve() if option else RTL
+    if not (folder / FILE_LIST.name).exists() and (folder / "rtl" / FILE_LIST.name).exists():
+        folder = folder / "rtl"
+    return folder
+
+
+def rtl_sources(rtl):
+    # File list entries name rtl/FILE relative to the repository, so they are mapped into the chosen folder.
     files = []
-    for line in FILE_LIST.read_text().splitlines():
+    for line in (rtl / FILE_LIST.name).read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith(("+", "-")):
-            files.append(ROOT / line)
+        if not line or line.startswith(("+", "-")):
+            continue
+        parts = Path(line).parts
+        files.append(rtl.joinpath(*parts[1:]) if parts[0] == "rtl" else ROOT / line)
     return files
 
 
-def build_stamp(params, args):
+def build_stamp(rtl, params, args):
     digest = hashlib.sha256(repr((sorted(params.items()), args)).encode())
-    for path in rtl_sources() + [FILE_LIST]:
+    for path in rtl_sources(rtl) + [rtl / FILE_LIST.name]:
         digest.update(str(path).encode())
         digest.update(path.read_bytes() if path.exists() else b"missing")
     return digest.hexdigest()
 
 
-def build(build_dir, params, args):
+def build(build_dir, rtl, params, args):
     """Build unless the folder already holds a build of the same sources, parameters and arguments."""
     stamp = build_dir / "build.stamp"
-    wanted = build_stamp(params, args)
+    wanted = build_stamp(rtl, params, args)
     if stamp.exists() and stamp.read_text() == wanted and (build_dir / TOP).exists():
         return
     if stamp.exists():
@@ -99,8 +110,8 @@ def build(build_dir, params, args):
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = cocotb_runner.get_runner("verilator")
     runner.build(
-        sources=rtl_sources(),
-        includes=[RTL],
+        sources=rtl_sources(rtl),
+        includes=[rtl],
         hdl_toplevel=TOP,
         parameters=params,
         build_args=args,
@@ -197,8 +208,9 @@ def read_targets(path):
 class Runs:
     """Builds each parameter set once and runs its simulations, each in the set's MODULE subfolder."""
 
-    def __init__(self, build_root, build_args, coverage, parallel):
+    def __init__(self, build_root, rtl, build_args, coverage, parallel):
         self.build_root = build_root
+        self.rtl = rtl
         self.build_args = build_args
         self.coverage = coverage
         self.parallel = max(1, parallel)
@@ -211,7 +223,7 @@ class Runs:
     def build_set(self, set_name):
         start = time.time()
         try:
-            build(self.folder(set_name), PARAMETER_SETS[set_name], self.build_args)
+            build(self.folder(set_name), self.rtl, PARAMETER_SETS[set_name], self.build_args)
             note = None
         except BaseException as exc:  # the runner raises SystemExit or CalledProcessError on errors
             note = f"build failed ({type(exc).__name__}), see {self.folder(set_name) / 'build.log'}"
@@ -307,6 +319,7 @@ class Runs:
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--build", default=str(ROOT / "build" / "oe"), help="build folder")
+    parser.add_argument("--rtl", default="", help="folder holding prg_oe.f and the RTL (default: the repository's rtl/)")
     parser.add_argument("--only", default="", help="comma-separated test modules or module.test names")
     parser.add_argument("--sets", default="", help=f"parameter sets to run, of {', '.join(PARAMETER_SETS)} (default all)")
     parser.add_argument("--coverage", action="store_true", help="build with line, toggle and user coverage")
@@ -322,6 +335,7 @@ def main():
         return 0
 
     build_root = Path(args.build).resolve()
+    rtl = rtl_folder(args.rtl)
     only = [x for x in args.only.split(",") if x]
     sets = [x for x in args.sets.split(",") if x] or list(ALL)
     unknown = [x for x in sets if x not in PARAMETER_SETS]
@@ -363,9 +377,9 @@ def main():
         rows.append((f"{PREFIX}model.test_model", "-", "PASS" if returncode == 0 else "FAIL", None,
                      f"{time.time() - start:.1f}", ""))
     missing = [tool for tool in ("verilator", "make", "g++") if shutil.which(tool) is None]
-    if not FILE_LIST.exists():
-        missing.append(str(FILE_LIST.relative_to(ROOT)))
-    runs = Runs(build_root, build_args, args.coverage, args.jobs)
+    if not (rtl / FILE_LIST.name).exists():
+        missing.append(f"{FILE_LIST.name} in {rtl}")
+    runs = Runs(build_root, rtl, build_args, args.coverage, args.jobs)
     for module, set_name, *_ in jobs:
         work = runs.folder(set_name) / module
         work.mkdir(parents=True, exist_ok=True)

@@ -435,6 +435,9 @@ class EngineModel:
         conn = self.conns[c]
         if kind == "setup":
             return conn.setup[reg], Resp.OKAY, True
+        if conn.open_cycle is None and reg != ConnReg.STATE:
+            # The live fields of a connection not opened since reset have no stated value.
+            return 0, Resp.OKAY, False
         values = {
             ConnReg.STATE: conn.state_word(),
             ConnReg.SND_UNA: conn.snd_una,
@@ -566,7 +569,9 @@ class EngineModel:
         for m in conn.buffer:
             if m.first_cycle > cycle - 1:
                 break
-            held = m.release_cycle is None or m.release_cycle > cycle
+            # A cancel frees the message once it is known, though the model ends the message only at its next frame.
+            cancelled = m.spec and m.verdict is False and m.verdict_cycle + 1 <= cycle
+            held = (m.release_cycle is None or m.release_cycle > cycle) and not cancelled
             if held:
                 low_words += m.words
                 low_desc += 1
@@ -825,8 +830,10 @@ class EngineModel:
                 f"next: {heads}"
             )
             return
-        # The first message whose abort rule agrees with the mark owns the frame.
-        m = next((m for m in options if self._expected_abort(m, last_offer_cycle) == bool(abort)), options[0])
+        # The first message whose abort rule agrees with the mark owns the frame. A message with the frame's
+        # payload goes ahead of a dropped one before it, whose frame content is unspecified.
+        agreeing = [m for m in options if self._expected_abort(m, last_offer_cycle) == bool(abort)] or options[:1]
+        m = next((m for m in agreeing if m.state != DROPPED), agreeing[0])
         for earlier in list(conn.messages):
             if earlier is m:
                 break

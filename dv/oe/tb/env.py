@@ -390,6 +390,64 @@ class Monitor:
             model.error(f"read {address:#05x} returned {rdata:#010x} with bits outside its fields")
 
 
+# MESSAGE PACING
+
+
+class MessagePacer:
+    """Starts each queued message only in a cycle after o_conn_ready showed room for it, as a careful source does.
+
+    The decision for cycle t + 1 is taken in cycle t. The bit in cycle t reflects every message whose first beat
+    was before t, so a message to the same connection whose first beat is in cycle t waits one more cycle.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.queue = deque()
+        self.last_first = {}
+        self.active = False
+
+    def send(self, c, frame):
+        """Queue a frame; c None starts it without looking at o_conn_ready."""
+        source = self.env.msg_src
+        if not self.active:
+            self.active = True
+            source.pause = True
+            self.env.cycle_hooks.append(self.hook)
+        self.queue.append(c)
+        source.send_nowait(frame)
+
+    def pending(self):
+        return len(self.queue)
+
+    def hook(self, t):
+        env = self.env
+        source = env.msg_src
+        if env.in_reset:
+            self.queue.clear()
+            self.last_first.clear()
+            source.pause = True
+            return
+        dut = env.dut
+        presenting = int(dut.i_msg_tvalid.value)
+        finishing = presenting and int(dut.o_msg_tready.value) and int(dut.i_msg_tlast.value)
+        if presenting and not finishing:
+            source.pause = False
+            return
+        if not self.queue:
+            source.pause = True
+            return
+        c = self.queue[0]
+        ready = c is None or int(env.dut.o_conn_ready.value) >> c & 1
+        if env.trace:
+            env.log.info("cycle %d: pacer for connection %s sees o_conn_ready %#x", t, c, int(env.dut.o_conn_ready.value))
+        if ready and self.last_first.get(c, -10) < t:
+            self.queue.popleft()
+            self.last_first[c] = t + 1
+            source.pause = False
+        else:
+            source.pause = True
+
+
 # ACKNOWLEDGEMENT DELAYS
 
 
@@ -509,6 +567,7 @@ class Env:
         self.stats = dict(msg_valid_not_ready=0, mac_idle_between=0)
         self.results = {}
         self.first_cycles_after_reset = []
+        self.trace = bool(os.environ.get("PRG_TRACE"))
 
         dut.i_rst_n.value = Immediate(0)
         Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
@@ -566,6 +625,7 @@ class Env:
         self._drive_strobes()
 
         self.acks = AckTracker(self)
+        self.pacer = MessagePacer(self)
         self.peer = Peer(self, random.Random(seed * 7 + 1))
         self.verdicts = VerdictDriver(self)
         self.monitor = Monitor(dut, self)
@@ -628,6 +688,8 @@ class Env:
                 sink.clear()
         for subscriber in self.subscribers:
             subscriber(kind, item, cycle)
+        if self.trace:
+            self.log.info("cycle %d: %s %s", cycle, kind, describe(item))
 
     def tx_frame(self, first, last_offer, end, data, abort):
         before = len(self.frame_log)
@@ -771,7 +833,15 @@ class Env:
         return AxiStreamFrame(data, tkeep=keep, tuser=users)
 
     def send_message(self, c, payload, spec=False):
-        self.msg_src.send_nowait(self.message_frame(c, payload, spec))
+        frame = self.message_frame(c, payload, spec)
+        if self.pacer.active:
+            self.pacer.send(None, frame)
+        else:
+            self.msg_src.send_nowait(frame)
+
+    def send_paced(self, c, payload, spec=False):
+        """Queue a message that starts only when o_conn_ready has shown room for it."""
+        self.pacer.send(c, self.message_frame(c, payload, spec))
 
     def random_payload(self, length):
         return bytes(self.rng.randrange(256) for _ in range(length))
@@ -782,13 +852,17 @@ class Env:
         await self.msg_src.wait()
         self.msg_src.pause = True
         self.msg_src.send_nowait(frame)
-        await self.drive_at(start - 1)
+        # The source reads pause at the clock edge, so it is set in the settled phase of the cycle before.
+        await self.wait_for(lambda: self.cycle >= start - 1)
+        if self.cycle != start - 1:
+            raise AssertionError(f"send_at: cycle {start} already passed (now {self.cycle + 1})")
         plan = []
         for beat in range(len(frame.tdata) // BEAT_BYTES):
             plan.extend([False] * gaps.get(beat, 0) + [True])
         for drive in plan:
             self.msg_src.pause = not drive
             await RisingEdge(self.dut.i_clk)
+            await ReadOnly()
         self.msg_src.pause = False
 
     def host_frame(self, data):
@@ -905,6 +979,18 @@ class Env:
         record.update(self.results)
         with open(path, "a") as stream:
             stream.write(json.dumps(record) + "\n")
+
+
+def describe(item):
+    if hasattr(item, "payload_length"):
+        return f"seq {item.seq:#x} ack {item.ack:#x} flags {item.flags:#x} {item.payload_length} bytes"
+    if isinstance(item, tuple):
+        return "(" + ", ".join(describe(x) for x in item) + ")"
+    if hasattr(item, "describe"):
+        return item.describe()
+    if isinstance(item, (bytes, bytearray)):
+        return f"{len(item)} bytes"
+    return str(item)
 
 
 def random_pauses(rng, probability):

@@ -24,19 +24,26 @@ async def messages(env, rng, count, connections=None, spec_share=0.5, gap=(0, 12
         await RisingEdge(dut.i_clk)
         if env.in_reset:
             continue
-        if env.msg_src.count() >= 1:
-            continue
         c = rng.choice(connections)
-        if respect_ready and not int(dut.o_conn_ready.value) >> c & 1:
-            stalls += 1
-            if stalls > 200000:
-                raise AssertionError(f"connection {c} never had room for a message")
-            continue
-        env.send_message(c, env.random_payload(message_length(rng)), spec=rng.random() < spec_share)
+        spec = rng.random() < spec_share
+        if respect_ready:
+            if env.pacer.pending() >= 2:
+                stalls += 1
+                if stalls > 200000:
+                    raise AssertionError("no connection had room for a message in 200000 cycles")
+                continue
+            stalls = 0
+            env.send_paced(c, env.random_payload(message_length(rng)), spec)
+        else:
+            if env.msg_src.count() >= 1:
+                continue
+            env.send_message(c, env.random_payload(message_length(rng)), spec)
         sent += 1
         idle = rng.randint(*gap)
         if idle:
             await ClockCycles(dut.i_clk, idle)
+    while env.pacer.pending():
+        await RisingEdge(dut.i_clk)
     await env.msg_src.wait()
 
 
@@ -44,9 +51,9 @@ async def host_frames(env, rng, count, gap=(20, 400), oversize_share=0.05):
     for _ in range(count):
         await ClockCycles(env.dut.i_clk, rng.randint(*gap))
         if rng.random() < oversize_share:
-            length = rng.randint(2049, 2300)
+            length = rng.choice([2049, rng.randint(2050, 2300)])
         else:
-            length = rng.choice([60, 64, rng.randint(42, 1514)])
+            length = rng.choice([60, 64, 2048, rng.randint(42, 1514), rng.randint(42, 1514)])
         frame = bytes([0xFF] * 6) + bytes([0x02, 0x77, 0, 0, 0, rng.randrange(256)]) + b"\x88\xb5"
         frame += bytes(rng.randrange(256) for _ in range(max(0, length - len(frame))))
         env.host_frame(frame)

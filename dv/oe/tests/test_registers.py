@@ -141,7 +141,7 @@ async def open_command(dut):
     for offset, c in enumerate(range(min(env.connections - 1, 7))):
         await env.setup(c)
         write = cocotb.start_soon(env.write(Reg.COMMAND, command(Opcode.OPEN, c)))
-        await env.send_at(env.message_frame(c, env.random_payload(16)), env.cycle + 1 + offset)
+        await env.send_at(env.message_frame(c, env.random_payload(16)), env.cycle + 2 + offset)
         assert await write == Resp.OKAY
         distances.append(firsts[-1] - env.write_log[-1][0])
         await env.quiesce()

@@ -36,7 +36,9 @@ async def e1_back_to_back_one_connection(dut):
     peer.ack_delay = (0, 4)
     start = env.cycle
     for _ in range(150):
-        env.send_message(0, env.random_payload(64))
+        env.send_paced(0, env.random_payload(64))
+    while env.pacer.pending():
+        await ClockCycles(dut.i_clk, 1)
     await env.msg_src.wait()
     await env.quiesce()
     gaps = frame_gaps(env, start)
@@ -105,8 +107,16 @@ async def deadline_case(env, length, verdict_delay, passed, stall, name):
     await env.quiesce()
     frames = [f for f in env.frame_log[before:] if f[3] == "message"]
     first = model.spec_first_cycles[-1]
-    start, last_offer, end, _, _, _, abort = frames[0]
+    late, _ = await env.read(0x100 + 4 * Counter.LATE_VERDICT)
+    if late != model.counters[Counter.LATE_VERDICT]:
+        model.error(f"E5 {name}, length {length}: LATE_VERDICT reads {late}, model {model.counters[Counter.LATE_VERDICT]}")
     expected_start = first + max(4, beats(length), latency + 2 - fb)
+    if not frames:
+        # A cancel known before the grant, which is at the latest three cycles before the first beat, leaves no frame.
+        env.log.info("review E5 %s: length %d, verdict in cycle %d, no frame", name, length, verdict_delay)
+        assert not passed and verdict_delay + 1 <= expected_start - first - 3, f"{name}: no frame"
+        return [(None, None, None, None, None, None, True)]
+    start, last_offer, end, _, _, _, abort = frames[0]
     env.log.info(
         "review E5 %s: length %d, verdict in cycle %d, frame %d to %d (last beat first valid %d), abort %d, %d frames",
         name, length, verdict_delay, start - first, end - first, last_offer - first, abort, len(frames),

@@ -37,6 +37,7 @@ async def mixed(dut, seed, messages_count, window_changes):
         app=random_pauses(random.Random(seed + 3), 0.3),
         host=phased_pauses(random.Random(seed + 4), [((50, 400), 0.1), ((100, 800), 1.0)]),
     )
+    env.host_tx_src.set_pause_generator(random_pauses(random.Random(seed + 6), 0.3))
     peer = env.peer
     peer.sending = True
     peer.data_rate = 0.03
