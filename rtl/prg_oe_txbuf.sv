@@ -692,7 +692,8 @@ module prg_oe_txbuf
     assign free_word[conn] = free_word_r;
     assign generation[conn] = generation_r;
     assign head_state[conn] = state_r;
-    assign o_room[conn] = used_r <= USED_W'(REGION_WORDS - ROOM_WORDS)
+    // Room takes part in the top's connection ready, which must be low in reset.
+    assign o_room[conn] = i_rst_n && used_r <= USED_W'(REGION_WORDS - ROOM_WORDS)
         && held != RING_W'(DESCRIPTORS);
 
     always_comb begin

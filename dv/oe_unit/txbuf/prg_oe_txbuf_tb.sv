@@ -704,7 +704,12 @@ module prg_oe_txbuf_tb
     end
   endtask
 
-  task automatic reset_all();
+  // Reset, with room checked low in every reset cycle. With first_access a message starts in
+  // the first cycle after reset.
+  task automatic reset_all(bit first_access);
+    engine_on = 1'b0;
+    random_on = 1'b0;
+    current_active = 1'b0;
     rst_n = 1'b0;
     idle_inputs();
     now = 0;
@@ -712,7 +717,6 @@ module prg_oe_txbuf_tb
     release_settled = 0;
     last_take = -100;
     frames.delete();
-    current_active = 1'b0;
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       ring[conn].delete();
       pushes[conn] = 0;
@@ -727,9 +731,13 @@ module prg_oe_txbuf_tb
       for (int word = 0; word < REGION_WORDS; word++) written_at[conn][word] = -1;
     end
     foreach (reads[stage]) reads[stage].valid = 1'b0;
-    repeat (3) @(posedge clk);
-    #1;
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      if (room != '0) fail("room shown in reset");
+    end
     rst_n = 1'b1;
+    if (first_access) begin_message(0, 20, 1'b0, 1, 1'b1, 2, 2);
     engine_on = 1'b1;
     @(cycle_begin);
   endtask
@@ -1038,6 +1046,19 @@ module prg_oe_txbuf_tb
     random_on = 1'b0;
   endtask
 
+  // Reset with messages arriving, frames in flight and bytes unacknowledged, then traffic again.
+  task automatic test_reset_mid_traffic();
+    $display("test reset in mid-traffic");
+    random_on = 1'b1;
+    steps(3000);
+    reset_all(1'b1);
+    step();
+    if (!head[0].valid) fail("message of the first cycle after reset not shown");
+    finish_message();
+    open_all();
+    test_random(6000);
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned cycles;
@@ -1048,7 +1069,7 @@ module prg_oe_txbuf_tb
     void'($urandom(seed));
     errors = 0;
     checks = 0;
-    reset_all();
+    reset_all(1'b0);
     open_all();
     test_basics();
     test_end_meets_head();
@@ -1060,6 +1081,7 @@ module prg_oe_txbuf_tb
     drain();
     test_sticky_due();
     test_random(int'(cycles));
+    test_reset_mid_traffic();
 
     $display("starts %0d takes %0d discards %0d restores %0d abandoned %0d good %0d", count_start,
              count_take, count_discard, count_restore, count_abandon, count_good);
