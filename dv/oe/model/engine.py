@@ -52,9 +52,6 @@ RELEASE_LAG = 16
 GRANT_LEAD = 3
 SETTLE = 48
 
-# A frame is taken to be granted no earlier than one cycle before the first beat of the frame ahead of it on
-# the MAC stream, so one frame at most is granted ahead of the wire.
-GRANT_AHEAD = 1
 
 LARGEST_FRAME_WORDS = words(MAX_FRAME_BYTES)
 LARGEST_PAYLOAD_WORDS = words(MAX_FRAME_BYTES - HEADER_BYTES)
@@ -99,6 +96,15 @@ class History:
         last = max(0, bisect.bisect_right(self.cycles, high) - 1)
         return self.values[first : last + 1]
 
+    def when(self, value):
+        """The cycles in which the value held, as text."""
+        spans = []
+        for i, v in enumerate(self.values):
+            if v == value:
+                end = self.cycles[i + 1] - 1 if i + 1 < len(self.cycles) else "now"
+                spans.append(f"{self.cycles[i]} to {end}")
+        return ", ".join(spans) or "never"
+
     def since(self, low):
         return self.between(low, 1 << 62)
 
@@ -124,6 +130,7 @@ class Message:
         self.release_cycle = None  # send-buffer space may be freed from this cycle
         self.seq = None
         self.late = 0
+        self.last_cycle = None  # cycle of its last beat
 
     @property
     def beats(self):
@@ -282,7 +289,6 @@ class EngineModel:
         self.host_fifo = []
         self.last_activity = cycle
         self.messages = []  # every message past its first-beat checks since reset
-        self.previous_frame_first = cycle  # first beat of the last frame on the MAC stream
 
     def reset(self, cycle):
         """Called for every cycle in which the reset input is low."""
@@ -546,6 +552,7 @@ class EngineModel:
 
     def _accept(self, m, cycle):
         m.state = ACCEPTED
+        m.last_cycle = cycle
         self.count(Counter.MSG_ACCEPTED)
         self.notify("accepted", m)
 
@@ -674,8 +681,6 @@ class EngineModel:
         """A frame on the MAC transmit stream, reported in the cycle of its last transfer."""
         self.active()
         data = bytes(data)
-        self.grant_floor = self.previous_frame_first - GRANT_AHEAD
-        self.previous_frame_first = first_cycle
         if self.host_tx and self.host_tx[0].data == data:
             host = self.host_tx.popleft()
             self.count(Counter.TX_HOST_FRAMES)
@@ -747,9 +752,10 @@ class EngineModel:
         high = first_cycle - GRANT_LEAD
         allowed = conn.rcv_history.between(low - RX_LAG, high)
         if ack not in allowed:
+            held = conn.rcv_history.when(ack)
             self.error(
                 f"{what} on connection {conn.index} carries ack {ack:#010x}, rcv_nxt held {[hex(v) for v in allowed]}"
-                f" from cycle {low - RX_LAG} to {high}"
+                f" from cycle {low - RX_LAG} to {high}; the carried value held {held}"
             )
         elif conn.last_ack is not None and seq_diff(ack, conn.last_ack) < 0:
             self.error(f"{what} on connection {conn.index} carries ack {ack:#010x} below the last one {conn.last_ack:#010x}")
@@ -761,7 +767,7 @@ class EngineModel:
         if abort:
             self.count(Counter.TX_ABORTED_FRAMES)
             self.error(f"{what} on connection {conn.index} ended with the abort mark")
-        low = max(conn.last_grant_low, self.grant_floor)
+        low = conn.last_grant_low
         states = conn.pending_history.between(low, first_cycle - GRANT_LEAD)
         if PENDING_SET not in states and PENDING_MAYBE not in states:
             self.error(f"{what} on connection {conn.index} without a pending ACK")
@@ -846,9 +852,13 @@ class EngineModel:
             self.error(f"{what} carries seq {segment.seq:#010x}, snd_gnt {conn.snd_gnt:#010x}")
         payload = segment.payload if m.state == DROPPED else bytes(m.payload)
         self._check_header(conn, data, segment, conn.snd_gnt, payload, abort, what)
-        self._check_ack(conn, segment, max(m.first_cycle, self.grant_floor), first_cycle, what)
+        self._check_ack(conn, segment, max(m.first_cycle, conn.last_grant_low), first_cycle, what)
         self._check_window(conn, m, first_cycle, what)
-        conn.last_grant_low = max(conn.last_grant_low, m.first_cycle)
+        # The next frame of the connection is granted once this one is resolved: at its end when it was granted
+        # before its verdict could be known, and not before the message's last beat otherwise.
+        granted_unknown = m.spec and not m.verdict_known(first_cycle - GRANT_LEAD)
+        resolved = end_cycle + 1 if granted_unknown else (m.last_cycle if m.last_cycle is not None else m.drop_cycle)
+        conn.last_grant_low = max(conn.last_grant_low, m.first_cycle, resolved or 0)
 
         expected_abort = self._expected_abort(m, last_offer_cycle)
         if m.state == ARRIVING and not m.spec:

@@ -428,7 +428,17 @@ class ModelTest(unittest.TestCase):
         self.assertClean(bench)
         bench.engine_frame(0, b"", bench.cycle + 4)
         self.assertClean(bench)
-        bench.engine_frame(0, b"", bench.cycle + 40)
+
+    def test_pure_ack_after_a_speculative_frame_needs_a_new_pending_ack(self):
+        # A frame after a speculative one is granted after its end, when the pending ACK was already clear.
+        bench = Bench()
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 12)
+        bench.step(verdict=True)
+        bench.engine_frame(0, bytes(64), first + 6)
+        bench.engine_frame(0, b"", bench.cycle + 10)
         self.assertErrors(bench, "without a pending ACK")
 
     def test_cancelled_message_leaves_its_sequence_number(self):

@@ -39,7 +39,7 @@ async def messages(env, rng, count, connections=None, spec_share=0.5, gap=(0, 12
                 continue
             env.send_message(c, env.random_payload(message_length(rng)), spec)
         sent += 1
-        idle = rng.randint(*gap)
+        idle = rng.randint(*(rng.choice(gap) if isinstance(gap, list) else gap))
         if idle:
             await ClockCycles(dut.i_clk, idle)
     while env.pacer.pending():

@@ -40,7 +40,7 @@ async def mixed(dut, seed, messages_count, window_changes):
     env.host_tx_src.set_pause_generator(random_pauses(random.Random(seed + 6), 0.3))
     peer = env.peer
     peer.sending = True
-    peer.data_rate = 0.03
+    peer.data_rate = 0.01
     peer.window_changes = window_changes
     peer.impair = dict(loss=0.03, duplicate=0.03, reorder=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02)
     peer.host_rate = 0.002
@@ -48,7 +48,7 @@ async def mixed(dut, seed, messages_count, window_changes):
     env.start_peer()
 
     host = cocotb.start_soon(host_frames(env, random.Random(seed + 5), 12))
-    await messages(env, rng, messages_count, spec_share=0.5, gap=(0, 10))
+    await messages(env, rng, messages_count, spec_share=0.5, gap=[(0, 2), (0, 10), (10, 60)])
     await host
     peer.sending = False
     peer.host_rate = 0
@@ -73,9 +73,9 @@ async def mixed(dut, seed, messages_count, window_changes):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def mixed_traffic(dut):
-    await mixed(dut, 101, 600, window_changes=False)
+    await mixed(dut, 101, 1500, window_changes=False)
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def mixed_traffic_window_changes(dut):
-    await mixed(dut, 202, 400, window_changes=True)
+    await mixed(dut, 202, 800, window_changes=True)
