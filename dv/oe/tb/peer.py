@@ -316,10 +316,18 @@ class Peer:
     def new_data(self, cycle):
         conn = self.rng.choice(list(self.conns.values()))
         size = self.rng.randint(*self.sizes)
-        # The engine acknowledges at once, but leave room in the window for old and duplicate segments.
-        frame = self.data_segment(conn, size)
         roll = self.rng.random
         impair = self.impair
+        sent = diff(conn.snd_nxt, conn.peer_start)
+        if roll() < impair.get("overlap", 0) and sent > 0:
+            # New bytes behind some the engine already has, so it trims the segment.
+            back = self.rng.randint(1, min(sent, 200, MSS - 1))
+            size = min(size, MSS - back)
+            start = (conn.snd_nxt - back) & MASK32
+            self.data_segment(conn, size)
+            self.queue("app", self.resend_segment(conn, start, back + size))
+            return
+        frame = self.data_segment(conn, size)
         if roll() < impair.get("loss", 0):
             return
         if roll() < impair.get("corrupt", 0):

@@ -196,12 +196,12 @@ async def interrupts(dut):
     env.send_message(0, b"", spec=False)
     env.verdicts.policy = lambda index: (True, 60)
     env.send_message(1, env.random_payload(64), spec=True)
-    env.app_sink.pause = True
-    for _ in range(34):
-        env.receive(env.peer.data_segment(peer, 1))
+    env.host_rx_sink.pause = True
+    for _ in range(10):
+        env.receive(env.peer.arp_request(peer.mac, peer.ip, peer.engine_ip))
     await env.mac_rx_src.wait()
     await ClockCycles(dut.i_clk, 100)
-    env.app_sink.pause = False
+    env.host_rx_sink.pause = False
     broken = bytearray(env.peer.data_segment(peer, 20))
     broken[56] ^= 1
     env.receive(broken)

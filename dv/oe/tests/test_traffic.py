@@ -42,7 +42,8 @@ async def mixed(dut, seed, messages_count, window_changes):
     peer.sending = True
     peer.data_rate = 0.01
     peer.window_changes = window_changes
-    peer.impair = dict(loss=0.03, duplicate=0.03, reorder=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02)
+    peer.impair = dict(loss=0.05, duplicate=0.05, reorder=0.05, corrupt=0.05, fcs=0.05, old=0.05, keepalive=0.03,
+                       overlap=0.08)
     peer.host_rate = 0.002
     peer.extra_padding = 0.05
     env.start_peer()
@@ -57,17 +58,13 @@ async def mixed(dut, seed, messages_count, window_changes):
     await env.check_registers()
 
     counters = env.model.counters
-    env.log.info(
-        "messages accepted %d, cancelled %d, late verdicts %d, message frames %d, aborted %d, pure ACKs %d, "
-        "segments %d, delivered %d, host frames in %d and out %d",
-        counters[Counter.MSG_ACCEPTED], counters[Counter.MSG_CANCELLED], counters[Counter.LATE_VERDICT],
-        counters[Counter.TX_MESSAGE_FRAMES], counters[Counter.TX_ABORTED_FRAMES], counters[Counter.TX_ACK_FRAMES],
-        counters[Counter.RX_APP_SEGMENTS], counters[Counter.RX_DELIVERED], counters[Counter.RX_HOST_FRAMES],
-        counters[Counter.TX_HOST_FRAMES],
-    )
+    env.log.info("counters: %s", ", ".join(f"{k.name} {counters[k]}" for k in Counter))
     assert counters[Counter.MSG_CANCELLED] > 0 and counters[Counter.VERDICT_PASS] > 0, "verdicts were not mixed"
     assert counters[Counter.RX_DELIVERED] > 0 and counters[Counter.RX_HOST_FRAMES] > 0, "receive traffic was not mixed"
     assert counters[Counter.TX_HOST_FRAMES] > 0, "no host frame was sent"
+    for k in (Counter.LATE_VERDICT, Counter.TX_ABORTED_FRAMES, Counter.RX_TRIMMED, Counter.RX_OLD, Counter.RX_OUT_OF_ORDER,
+              Counter.RX_BAD_CHECKSUM, Counter.RX_BAD_FCS, Counter.TX_ACK_FRAMES):
+        assert counters[k] > 0, f"mixed traffic left {k.name} at zero"
     env.finish()
 
 
