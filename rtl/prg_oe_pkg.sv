@@ -184,16 +184,17 @@ package prg_oe_pkg;
 
   // Frame end report from txframe, the cycle after the last beat is transferred
   typedef struct packed {
-    frame_kind_e                kind;
-    logic [CONN_W-1:0]          conn;
-    logic [LENGTH_W-1:0]        length;
-    logic                       good;        // ended without the abort mark
-    logic                       spec;
-    logic                       dropped;
+    frame_kind_e kind;
+    logic [CONN_W-1:0] conn;
+    logic [LENGTH_W-1:0] length;
+    logic good;  // ended without the abort mark
+    logic late;  // speculative, verdict unknown when the mark was decided
+    logic spec;
+    logic dropped;
     logic [VERDICT_INDEX_W-1:0] vidx;
-    logic [DESC_INDEX_W-1:0]    desc;
-    logic [SEQ_W-1:0]           ack;         // acknowledgement number the frame carried
-    logic [GENERATION_W-1:0]    generation;
+    logic [DESC_INDEX_W-1:0] desc;
+    logic [SEQ_W-1:0] ack;  // acknowledgement number the frame carried
+    logic [GENERATION_W-1:0] generation;
   } frame_done_t;
 
   // Head discard by the scheduler: cancelled or dropped message never sent

@@ -69,10 +69,14 @@ module prg_oe_txframe_out
   // cycle while the MAC stalls. Taking it from a register instead would make a verdict at the
   // deadline one cycle late.
   logic [VERDICTS-1:0] not_pass;
+  logic [VERDICTS-1:0] waiting;
+  logic                late_r;
+  logic                late;
 
   always_comb begin
     for (int index = 0; index < VERDICTS; index++) begin
       not_pass[index] = i_verdict_state[index] != VERDICT_PASS;
+      waiting[index]  = i_verdict_state[index] == VERDICT_WAITING;
     end
   end
 
@@ -82,7 +86,7 @@ module prg_oe_txframe_out
       mark_select_r <= '0;
     end else if (load) begin
       mark_forced_r <= o_advance && i_beat_last && i_mark_forced;
-      mark_select_r <= (o_advance && i_beat_last && i_mark_verdict)
+      mark_select_r <= (o_advance && i_beat_last && i_mark_verdict && !i_mark_forced)
           ? VERDICTS'(1) << i_frame.vidx : '0;
     end else begin
       mark_forced_r <= o_mac_tx_tuser;
@@ -91,6 +95,18 @@ module prg_oe_txframe_out
   end
 
   assign o_mac_tx_tuser = mark_forced_r || |(mark_select_r & not_pass);
+
+  // A verdict still unknown when the mark was decided makes the frame late, even if it
+  // arrives while the MAC stalls the last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= 1'b0;
+    end else begin
+      late_r <= !load && late;
+    end
+  end
+
+  assign late = late_r || |(mark_select_r & waiting);
 
   // FRAME END REPORT
   logic transfer_last;
@@ -107,6 +123,7 @@ module prg_oe_txframe_out
     if (transfer_last) begin
       o_frame_done      <= tail_r;
       o_frame_done.good <= !o_mac_tx_tuser;
+      o_frame_done.late <= late;
     end
   end
 

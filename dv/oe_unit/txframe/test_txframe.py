@@ -350,6 +350,8 @@ class TxframeBench:
                 self.verdict_actions.setdefault(cycle + 1, []).append((index, after))
         verdict_bad = frame.message and frame.spec and self.verdict[frame.vidx] != VERDICT_PASS
         frame.mark = int(bool(frame.any_drop() or verdict_bad))
+        frame.late = int(frame.message and frame.spec and not frame.any_drop()
+                         and self.verdict[frame.vidx] == VERDICT_WAITING)
         if frame.message and frame.spec and not frame.any_drop():
             self.expect(frame.mark == (plan not in EXPECT_GOOD), f"{frame}: plan and mark disagree")
 
@@ -584,7 +586,7 @@ class TxframeBench:
         self.done_due = None
         report = FRAME_DONE.unpack(int(dut.o_frame_done.value))
         expected = dict(kind=frame.kind, conn=frame.conn, length=frame.frame_length, good=int(not mark),
-                        spec=frame.spec, dropped=int(frame.any_drop()), vidx=frame.vidx, desc=frame.desc,
+                        late=frame.late, spec=frame.spec, dropped=int(frame.any_drop()), vidx=frame.vidx, desc=frame.desc,
                         ack=frame.ack, generation=frame.generation)
         for name, value in expected.items():
             self.expect(report[name] == value, f"{frame}: frame done {name} {report[name]}, expected {value}")

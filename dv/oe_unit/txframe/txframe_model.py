@@ -64,6 +64,7 @@ FRAME_DONE = Layout(
     ("conn", 5),
     ("length", 9),
     ("good", 1),
+    ("late", 1),
     ("spec", 1),
     ("dropped", 1),
     ("vidx", 5),
