@@ -52,9 +52,13 @@ async def message_drops(dut):
     # Gaps, placed before every beat of a long message and after the first beat of a speculative one
     for gap_beat in (1, 2, 8, 15):
         start = env.cycle + 5
+        aborted = counters[Counter.TX_ABORTED_FRAMES]
         await env.send_at(env.message_frame(1, env.random_payload(256)), start, gaps={gap_beat: 1})
         env.send_message(1, env.random_payload(64))
         await settle(env)
+        if gap_beat == 15:
+            # On an idle engine the frame starts in cycle 16, so it was granted before the gap in cycle 15.
+            assert counters[Counter.TX_ABORTED_FRAMES] == aborted + 1, "a message dropped after its grant left no aborted frame"
     await env.send_at(env.message_frame(0, env.random_payload(200), spec=True), env.cycle + 5, gaps={1: 3})
     await settle(env)
     assert counters[Counter.MSG_DROP_GAP] == 5, "gaps were not all counted"

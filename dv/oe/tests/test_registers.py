@@ -53,6 +53,11 @@ async def reset_values(dut):
     assert checked == len(mapped_addresses(env.connections)) + len(unmapped_addresses(env.connections, rng)), "reads were lost"
     value, _ = await env.read(Reg.TIME)
     env.log.info("TIME read %d in cycle %d", value, env.cycle)
+    # The cycle counter wraps at 16 bits
+    await ClockCycles(dut.i_clk, 0x10000 - value - 8)
+    for _ in range(6):
+        value, _ = await env.read(Reg.TIME)
+    env.log.info("TIME read %d after the wrap", value)
     env.finish(streams=False)
 
 

@@ -1,6 +1,6 @@
 import cocotb
 
-from model.registers import Counter
+from model.registers import Counter, Reg
 from tb.env import Env, budget_ns
 
 BUDGET_CYCLES = 20000
@@ -24,11 +24,14 @@ async def smoke(dut):
     env.receive(env.peer.data_segment(peer, 1000))
     env.send_message(0, env.random_payload(17), spec=True)
     await env.quiesce()
+    await env.write_ok(Reg.IP_CONFIG, 0x5A07)
+    env.send_message(0, env.random_payload(33))
+    await env.quiesce()
     await env.check_registers()
 
     counters = env.model.counters
-    assert counters[Counter.MSG_ACCEPTED] == 6, "smoke stimulus did not send six messages"
+    assert counters[Counter.MSG_ACCEPTED] == 7, "smoke stimulus did not send seven messages"
     assert counters[Counter.MSG_CANCELLED] == 1, "the second speculative message was not cancelled"
-    assert len(peer.accepted) == 64 + 5 + 64 + 256 + 17, "the peer did not take every passed message"
+    assert len(peer.accepted) == 64 + 5 + 64 + 256 + 17 + 33, "the peer did not take every passed message"
     assert env.app_bytes.get(0) == bytes(peer.stream), "the app stream did not carry the peer's bytes"
     env.finish()

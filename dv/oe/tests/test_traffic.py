@@ -76,3 +76,26 @@ async def mixed_traffic(dut):
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def mixed_traffic_window_changes(dut):
     await mixed(dut, 202, 800, window_changes=True)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def small_windows(dut):
+    """Windows that hold two or three messages, scaled and not, so frames wait for the peer's acknowledgements."""
+    env = Env(dut, seed=303)
+    rng = random.Random(303)
+    await env.start(connections=0)
+    windows = [(300, 0), (2, 8), (3, 7), (0x90, 1)]
+    for c in range(min(env.connections, len(windows))):
+        window, scale = windows[c]
+        await env.open(c, window=window, scale=scale)
+    env.start_peer()
+    env.peer.ack_delay = (50, 150)
+    env.verdicts.policy = verdict_policy(env, random.Random(304))
+    used = list(range(min(env.connections, len(windows))))
+    await messages(env, rng, 150, connections=used, spec_share=0.3, gap=(0, 3))
+    await env.quiesce()
+    await env.check_registers()
+    served = sum(1 for c in used if env.peer.conns[c].frames_good)
+    env.log.info("frames per connection: %s", [env.peer.conns[c].frames_good for c in used])
+    assert served == len(used), "a connection sent nothing"
+    env.finish()
