@@ -107,6 +107,17 @@ module prg_oe_txbuf
     return (masked != '0) ? lowest_request(masked) : lowest_request(request);
   endfunction
 
+  // Descriptor index of the granted connection, as an AND-OR select beside the index encode
+  function automatic logic [DESC_INDEX_W-1:0] granted_desc(
+      input conn_mask_t onehot, input logic [DESC_INDEX_W-1:0] desc[CONNECTIONS]);
+    logic [DESC_INDEX_W-1:0] selected;
+    selected = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      selected |= onehot[conn] ? desc[conn] : '0;
+    end
+    return selected;
+  endfunction
+
   function automatic logic [CONN_BITS-1:0] onehot_index(input conn_mask_t onehot);
     logic [CONN_BITS-1:0] index;
     index = '0;
@@ -140,7 +151,7 @@ module prg_oe_txbuf
   logic [RING_W-1:0] push_pointer[CONNECTIONS];
   logic [REGION_W-1:0] free_word[CONNECTIONS];
   logic [DESC_INDEX_W-1:0] load_target[CONNECTIONS];
-  logic load_target_old[CONNECTIONS];
+  conn_mask_t load_target_old;
   logic [DESC_INDEX_W-1:0] fetch_target[CONNECTIONS];
   logic [GENERATION_W-1:0] generation[CONNECTIONS];
   head_state_e head_state[CONNECTIONS];
@@ -304,7 +315,7 @@ module prg_oe_txbuf
   ) u_descriptors (
       .i_clk          (i_clk),
       .i_read         (load_grant != '0),
-      .i_read_address ({load_conn, load_target[load_conn]}),
+      .i_read_address ({load_conn, granted_desc(load_grant, load_target)}),
       .o_rdata        (load_data),
       .i_write        (i_end_valid && current_valid_r),
       .i_write_address({end_conn, current_r.desc}),
@@ -336,7 +347,7 @@ module prg_oe_txbuf
 
   always_ff @(posedge i_clk) begin
     load_conn_r <= load_conn;
-    load_old_r  <= load_target_old[load_conn];
+    load_old_r  <= (load_grant & load_target_old) != '0;
   end
 
   // LENGTH RAM
@@ -354,7 +365,7 @@ module prg_oe_txbuf
   ) u_lengths (
       .i_clk          (i_clk),
       .i_read         (fetch_grant != '0),
-      .i_read_address ({fetch_conn, fetch_target[fetch_conn]}),
+      .i_read_address ({fetch_conn, granted_desc(fetch_grant, fetch_target)}),
       .o_rdata        (fetch_data),
       .i_write        (i_start_valid),
       .i_write_address({start_conn, DESC_INDEX_W'(push_pointer[start_conn])}),
@@ -814,6 +825,7 @@ module prg_oe_txbuf
     i_discard.vidx,
     i_discard.dropped,
     i_frame_done.length,
+    i_frame_done.late,
     i_frame_done.spec,
     i_frame_done.vidx,
     i_frame_done.ack,

@@ -40,9 +40,8 @@ module prg_oe_txin
   localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
   localparam int unsigned WORDS_PER_BEAT = BEAT_W / SUM_W;
   localparam int unsigned BEATS_W = $clog2(2 * MAX_MESSAGE_BEATS + 1);  // beats of any tuser length
-  localparam int unsigned DELAY_W = 11;  // signed cycle offsets of the due time
-  localparam logic signed [DELAY_W-1:0] EARLIEST_DELAY = 1;
-  localparam logic signed [DELAY_W-1:0] START_LEAD = 3;  // cycles from arbitration to first beat
+  localparam int unsigned EARLIEST_DELAY = 1;
+  localparam int unsigned START_LEAD = 3;  // cycles from arbitration to the first frame beat
 
   typedef enum logic [1:0] {
     INPUT_IDLE    = 2'd0,  // waiting for a first beat
@@ -149,27 +148,42 @@ module prg_oe_txin
 
   // DUE TIME
   // The earliest arbitration cycle is the latest of the cycle after the first beat, the one
-  // that lets the payload sum arrive, and for a speculative message the one that puts the last
-  // frame beat after the verdict. The three candidates are added to the time in parallel.
-  logic signed [DELAY_W-1:0] delay_beats;
-  logic signed [DELAY_W-1:0] delay_verdict;
-  logic [LENGTH_W:0] frame_bytes;
+  // that lets the payload sum arrive (n - 3), and for a speculative message the one that puts
+  // the last frame beat after the verdict (VERDICT_LATENCY + 2 - fb - 3). With the length split
+  // as 16 h + l, n = h + (l != 0) and fb = h + 4 + (l >= 11). The time-base terms come from
+  // registers, so only one add with a carry-in follows the length field, and the choice is
+  // made on small sums beside it.
+  logic [4:0] length_high;
+  logic [3:0] length_low;
+  logic beats_round;  // l != 0
+  logic frame_round;  // l >= 11
+  logic [TIME_W-1:0] time_beats;
+  logic [TIME_W-1:0] time_verdict;
   logic [TIME_W-1:0] due_earliest;
   logic [TIME_W-1:0] due_beats;
   logic [TIME_W-1:0] due_verdict;
+  logic [7:0] verdict_floor;  // smallest latency for which the verdict term exceeds 1
+  logic [7:0] verdict_beats_floor;  // smallest latency for which it exceeds the beats term
   logic beats_later;
   logic verdict_later;
 
   always_comb begin
-    frame_bytes = {1'b0, tuser_length} + (LENGTH_W + 1)'(HEADER_BYTES + BEAT_BYTES - 1);
-    delay_beats = signed'(DELAY_W'(tuser_beats)) - START_LEAD;
-    delay_verdict = signed'(DELAY_W'(i_verdict_latency)) + 2
-        - signed'(DELAY_W'(frame_bytes >> BEAT_BYTES_W)) - START_LEAD;
+    length_high = tuser_length[8:4];
+    length_low = tuser_length[3:0];
+    beats_round = length_low != '0;
+    frame_round = length_low >= 4'd11;
+
+    time_beats = i_time - TIME_W'(START_LEAD);
+    time_verdict = i_time + TIME_W'(i_verdict_latency) - TIME_W'(START_LEAD + 2);
     due_earliest = i_time + TIME_W'(EARLIEST_DELAY);
-    due_beats = i_time + TIME_W'(delay_beats);
-    due_verdict = i_time + TIME_W'(delay_verdict);
-    beats_later = delay_beats > EARLIEST_DELAY;
-    verdict_later = tuser_spec && delay_verdict > EARLIEST_DELAY && delay_verdict > delay_beats;
+    due_beats = time_beats + TIME_W'(length_high) + TIME_W'(beats_round);
+    due_verdict = time_verdict + ~TIME_W'(length_high) + TIME_W'(!frame_round);
+
+    verdict_floor = 8'(length_high) + 8'(frame_round) + 8'(EARLIEST_DELAY + START_LEAD + 2);
+    verdict_beats_floor = {2'b0, length_high, 1'b0} + 8'(beats_round) + 8'(frame_round) + 8'd2;
+    beats_later = tuser_length > LENGTH_W'((START_LEAD + EARLIEST_DELAY) * BEAT_BYTES);
+    verdict_later = tuser_spec && i_verdict_latency > verdict_floor
+        && i_verdict_latency > verdict_beats_floor;
   end
 
   // SEND-BUFFER STREAM
@@ -423,6 +437,7 @@ module prg_oe_txin
   assign unused_inputs = ^{
     i_frame_done.conn,
     i_frame_done.length,
+    i_frame_done.late,
     i_frame_done.desc,
     i_frame_done.ack,
     i_frame_done.generation,
