@@ -182,6 +182,7 @@ module prg_oe_top
       .o_verdict_ready   (o_verdict_ready),
       .i_verdict_pass    (i_verdict_pass),
       .i_conn_ready      (o_conn_ready),
+      .i_conn_established(conn_established),
       .i_time            (time_count),
       .i_verdict_latency (verdict_latency),
       .o_start_valid     (start_valid),

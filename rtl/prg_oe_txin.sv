@@ -18,6 +18,7 @@ module prg_oe_txin
     input  logic                             i_verdict_pass,
     // STATE OF THE ENGINE
     input  logic           [CONNECTIONS-1:0] i_conn_ready,
+    input  logic           [CONNECTIONS-1:0] i_conn_established,
     input  logic           [     TIME_W-1:0] i_time,
     input  logic           [            7:0] i_verdict_latency,
     // SEND BUFFER
@@ -119,6 +120,7 @@ module prg_oe_txin
   logic [BEATS_W-1:0] tuser_beats;
   logic length_ok;
   logic conn_in_range;
+  logic conn_open;
   logic conn_ok;
   logic start_ok;
 
@@ -129,6 +131,7 @@ module prg_oe_txin
       >> BEAT_BYTES_W);
   assign length_ok = tuser_length != '0 && 32'(tuser_length) <= MAX_MESSAGE_BYTES;
   assign conn_in_range = 32'(tuser_conn) < CONNECTIONS;
+  assign conn_open = conn_in_range && i_conn_established[CONN_BITS'(tuser_conn)];
   assign conn_ok = conn_in_range && i_conn_ready[CONN_BITS'(tuser_conn)];
   assign start_ok = length_ok && conn_ok;
 
@@ -229,8 +232,10 @@ module prg_oe_txin
           expected_nxt = (tuser_beats != '0) ? tuser_beats - 1'b1 : '0;
           if (!length_ok) begin
             events_nxt.drop_length = 1'b1;
-          end else if (!conn_ok) begin
+          end else if (!conn_open) begin
             events_nxt.drop_connection = 1'b1;
+          end else if (!conn_ok) begin
+            events_nxt.drop_room = 1'b1;
           end
           if (!start_ok) begin
             state_nxt = i_msg_tlast ? INPUT_IDLE : INPUT_DISCARD;
