@@ -313,6 +313,12 @@ Outcomes for one speculative message:
    * - cancel, after a late abort
      - the message is discarded (MSG_CANCELLED)
 
+A speculative message holds one of the VERDICTS entries from its first beat
+until both its verdict has been transferred and the message is done: its
+frame ended good, it was discarded, or it was dropped (at its first beat, or
+later, once its frame if any has ended). ``o_msg_tready`` is low while all
+entries are held.
+
 A frame is granted at the latest three cycles before its first beat, so a
 cancel that arrives in those three cycles still produces a frame with the
 abort mark. A discarded or aborted message leaves its connection's sequence
