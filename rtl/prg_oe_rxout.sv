@@ -15,6 +15,7 @@ module prg_oe_rxout
     input  logic         [BEAT_BYTES_W:0] i_app_fifo_bytes,
     input  logic                          i_app_fifo_last,
     output logic                          o_app_fifo_pop,
+    output logic                          o_segment_retired,
     // HOST FIFO
     input  logic                          i_host_fifo_valid,
     input  logic         [    BEAT_W-1:0] i_host_fifo_data,
@@ -61,6 +62,7 @@ module prg_oe_rxout
     logic                        carry_valid;
     logic                        flush;        // send the carry alone in the next cycle
     logic                        words_done;   // last word popped, flush still to send
+    logic                        deliver;
   } segment_t;
 
   function automatic logic [BEAT_BYTES-1:0] first_bytes(input logic [BEAT_BYTES_W:0] count);
@@ -92,6 +94,7 @@ module prg_oe_rxout
     segment.carry_valid = 1'b0;
     segment.flush       = 1'b0;
     segment.words_done  = 1'b0;
+    segment.deliver     = decision.deliver;
     return segment;
   endfunction
 
@@ -222,6 +225,11 @@ module prg_oe_rxout
   end
 
   assign o_app_fifo_pop = word_pop;
+
+  // A delivered segment retires when its last beat leaves, a discarded one when its last
+  // word is popped, so rxparse counts the segments of the output stage as held
+  assign o_segment_retired = (o_app_tvalid && i_app_tready && o_app_tlast)
+      || (segment_end && !current.deliver);
 
   // Next segment: the queue head first, else a decision arriving now
   assign queue_pop = segment_end && !queue_empty;

@@ -26,6 +26,7 @@ module prg_oe_rxparse
     output logic            [ BEAT_BYTES_W:0] o_app_fifo_bytes,
     output logic                              o_app_fifo_last,
     input  logic                              i_app_fifo_pop,
+    input  logic                              i_segment_retired,
     // HOST FIFO
     output logic                              o_host_fifo_valid,
     output logic            [     BEAT_W-1:0] o_host_fifo_data,
@@ -514,13 +515,17 @@ module prg_oe_rxparse
     end
   end
 
-  // Segments held, so the decision queue behind the FIFO never overflows
+  // Segments held, from admission until rxout retires them, so the count covers its
+  // output stage as well and the decision queue never overflows
+  logic app_admit;
+
+  assign app_admit = beat_tcp && class_app && app_room_r && payload_length_r != '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       app_frames_r <= '0;
     end else begin
-      app_frames_r <= app_frames_r + SLOT_W'(app_write && app_write_word.last)
-                    - SLOT_W'(i_app_fifo_pop && app_head.last);
+      app_frames_r <= app_frames_r + SLOT_W'(app_admit) - SLOT_W'(i_segment_retired);
     end
   end
 

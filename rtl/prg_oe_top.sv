@@ -143,6 +143,7 @@ module prg_oe_top
   logic            [   BEAT_BYTES_W:0] app_fifo_bytes;
   logic                                app_fifo_last;
   logic                                app_fifo_pop;
+  logic                                segment_retired;
   logic                                host_fifo_valid;
   logic            [       BEAT_W-1:0] host_fifo_data;
   logic            [   BEAT_BYTES-1:0] host_fifo_keep;
@@ -315,6 +316,7 @@ module prg_oe_top
       .o_app_fifo_bytes (app_fifo_bytes),
       .o_app_fifo_last  (app_fifo_last),
       .i_app_fifo_pop   (app_fifo_pop),
+      .i_segment_retired(segment_retired),
       .o_host_fifo_valid(host_fifo_valid),
       .o_host_fifo_data (host_fifo_data),
       .o_host_fifo_keep (host_fifo_keep),
@@ -335,6 +337,7 @@ module prg_oe_top
       .i_app_fifo_bytes (app_fifo_bytes),
       .i_app_fifo_last  (app_fifo_last),
       .o_app_fifo_pop   (app_fifo_pop),
+      .o_segment_retired(segment_retired),
       .i_host_fifo_valid(host_fifo_valid),
       .i_host_fifo_data (host_fifo_data),
       .i_host_fifo_keep (host_fifo_keep),
