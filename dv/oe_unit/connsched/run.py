@@ -97,7 +97,9 @@ def main():
     passed = sum(state == "pass" for *_, state, _ in outcome)
     known_count = sum(state.startswith("known") for *_, state, _ in outcome)
     failed = len(outcome) - passed - known_count
-    print(f"{passed} passed, {failed} failed, {known_count} known issues")
+    if known_count:
+        print(f"{known_count} known issue{'s' if known_count != 1 else ''}")
+    print(f"{passed} passed, {failed} failed")
     return 0 if outcome and failed == 0 else 1
 
 
