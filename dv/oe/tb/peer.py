@@ -329,6 +329,8 @@ class Peer:
             return
         frame = self.data_segment(conn, size)
         if roll() < impair.get("loss", 0):
+            # The next segment of the connection follows at once, so the engine sees it out of order.
+            self.queue("app", self.data_segment(conn, self.rng.randint(*self.sizes)))
             return
         if roll() < impair.get("corrupt", 0):
             broken = bytearray(frame)
