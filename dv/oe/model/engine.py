@@ -689,7 +689,7 @@ class EngineModel:
             if abort:
                 self.error("host frame ended with the abort mark")
                 self.count(Counter.TX_ABORTED_FRAMES)
-            self.notify("tx_host", data)
+            self.notify("tx_host", (data, host.ready_cycle, first_cycle))
             return
         segment = parse_segment(data)
         conn = self._match_tx(segment) if segment is not None else None

@@ -564,6 +564,7 @@ class Env:
         self.frame_log = []  # (first, last offer, end, kind, connection, message serial, abort)
         self.app_log = []  # (first cycle, end cycle, connection, bytes, expected packet)
         self.app_bytes = {}
+        self.host_waits = []  # cycles from a host frame's last input beat to its first beat on the MAC stream
         self.stats = dict(msg_valid_not_ready=0, mac_idle_between=0)
         self.results = {}
         self.first_cycles_after_reset = []
@@ -703,6 +704,7 @@ class Env:
         for name, item in events:
             if name == "tx_host":
                 kind = "host"
+                self.host_waits.append(item[2] - item[1])
             elif name == "tx_ack":
                 kind, conn, ack = "ack", item[0], item[1].ack
             elif name == "tx_message":

@@ -6,6 +6,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model.packets import HEADER_BYTES, beats
 from model.registers import Counter
 from tb.env import Env, budget_ns
+from tb.traffic import host_frames
+from test_review import worst_wait
 
 BUDGET_CYCLES = 200000
 
@@ -79,13 +81,15 @@ async def frames_back_to_back(dut):
     await env.start()
     env.start_peer()
     env.peer.ack_delay = (0, 4)
-    # Queue work on every connection faster than the MAC can carry it
+    # Queue work on every connection faster than the MAC can carry it, with host frames among it
     lengths = [64] * 200 + [rng.randint(1, 256) for _ in range(200)]
     for k, length in enumerate(lengths):
         env.send_message(k % env.connections, env.random_payload(length))
     start = env.cycle
+    hosts = cocotb.start_soon(host_frames(env, random.Random(54), 10, gap=(50, 200), oversize_share=0))
     await env.msg_src.wait()
     end = env.cycle
+    await hosts
     frames = [f for f in env.frame_log if start + 100 <= f[0] and f[2] <= end]
     gaps = [b[0] - a[2] - 1 for a, b in zip(frames, frames[1:])]
     idle = sum(gaps)
@@ -93,6 +97,19 @@ async def frames_back_to_back(dut):
     env.log.info("%d frames while messages were queued, %d idle cycles in all", len(frames), idle)
     await env.quiesce()
     assert len(frames) > 100 and max(gaps) == 0, f"idle cycles between frames: {sorted(set(gaps))}"
+
+    # Worst-case waits with the MAC ready: a message is eligible once the one before it on its connection was
+    # granted and its own start time has come.
+    waits = []
+    previous = {}
+    for first, start_, m in sorted(message_starts(env, start), key=lambda x: x[2].serial):
+        eligible = max(first + max(4, beats(m.length)), previous.get(m.conn, 0))
+        waits.append(start_ - eligible)
+        previous[m.conn] = start_ - 3
+    bound = worst_wait(env.connections)
+    report(env, "connection_frame_wait", max(waits), bound)
+    report(env, "host_frame_wait", max(env.host_waits), 95 + 20 + 3)
+    assert max(waits) <= bound and max(env.host_waits) <= 95 + 20 + 3
     env.finish()
 
 
