@@ -104,7 +104,7 @@ module prg_oe_conn
   assign window_update = segment_good && has_ack && !ack_above && ack_past_una >= 0
       && (seq_past_wl1 > 0 || (i_summary.seq == wl1 && ack_past_wl2 >= 0));
 
-  // Data, in the order of the rows of the receive table
+  // Data
   logic data_step;
   logic has_data;
   logic room_drop;

@@ -325,6 +325,10 @@ module prg_oe_sched
 
     assign message_request[conn] = established && !busy && head.valid && head.due && !cancelled
         && !dropped && fits && !retry_held;
+
+    // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
+    // an acknowledgement, and a second ACK of the same number would count at the peer as a
+    // duplicate ACK.
     assign ack_request[conn] = established && !busy && view.pending_ack && flight_r == '0
         && !message_request[conn];
     assign discard_request[conn] = head.valid && !head_stale && complete && (cancelled || dropped);

@@ -101,8 +101,8 @@ module prg_oe_connsched_tb
 
   // MODEL
   // Each message keeps its plan (end event, verdict) and its progress. A connection keeps its
-  // sequence fields as the specification defines them, and the scheduler's view of it: the
-  // unresolved frame, the frames in flight and when a new head may be shown.
+  // sequence fields and the scheduler's view of it: the unresolved frame, the frames in
+  // flight and when a new head may be shown.
   typedef enum int {
     UNSENT,
     TAKEN,
@@ -547,7 +547,7 @@ module prg_oe_connsched_tb
       count_window_updates++;
     end
 
-    // Data, by the rows of the receive table
+    // Data
     if (payload == 0) begin
       if (start != 0) model[conn].pending = 1'b1;
       return;
@@ -1635,7 +1635,8 @@ module prg_oe_connsched_tb
     ideal_mac = 1'b0;
   endtask
 
-  // Every row of the receive table, with rcv_nxt across the wrap
+  // Every receive outcome (in order, trimmed, old, out of order, empty, keepalive, dropped
+  // for room, errors, SYN and RST), with rcv_nxt across the wrap
   task automatic test_receive_table();
     int conn = 5 % CONNECTIONS;
     logic [31:0] rcv;
