@@ -11,7 +11,7 @@ CONNECTIONS ?= 8
 SEND_BUFFER ?= 4096
 OE_PARAMS := -GCONNECTIONS=$(CONNECTIONS) -GSEND_BUFFER=$(SEND_BUFFER)
 
-.PHONY: all lint lint-rtl lint-oe elab elab-gate elab-oe test test-top test-unit clean
+.PHONY: all lint lint-rtl lint-oe elab elab-gate elab-oe test test-top test-unit test-oe-unit test-oe clean
 
 all: lint elab test
 
@@ -22,7 +22,7 @@ include formal/formal.mk
 include syn/pnr.mk
 
 # LINT
-lint: lint-rtl lint-macros lint-params
+lint: lint-rtl lint-oe lint-macros lint-params
 
 lint-rtl:
 	verilator --lint-only -Wall -Irtl -f rtl/prg.f --top-module prg_top $(PARAMS)
@@ -42,7 +42,7 @@ lint-params:
 	dv/lint/param_check.sh
 
 # ELABORATION
-elab: elab-gate
+elab: elab-gate elab-oe
 
 elab-gate:
 	mkdir -p $(BUILD)/elab
@@ -61,13 +61,20 @@ elab-oe:
 TEST_BUILD = $(BUILD)
 TEST_JOBS ?= 8
 
-test: test-unit test-top
+test: test-unit test-top test-oe-unit test-oe
 
 test-top:
 	python3 dv/run.py --build $(TEST_BUILD)/top --coverage --jobs $(TEST_JOBS)
 
 test-unit:
 	python3 dv/unit/run.py $(TEST_BUILD)/unit --coverage --jobs $(TEST_JOBS)
+
+# The engine's coverage comes with its closure, so its tests run on plain builds
+test-oe-unit:
+	python3 dv/oe_unit/run.py --build $(TEST_BUILD)/oe_unit --jobs $(TEST_JOBS)
+
+test-oe:
+	python3 dv/oe/run.py --build $(TEST_BUILD)/oe --jobs $(TEST_JOBS)
 
 clean:
 	rm -rf $(BUILD)

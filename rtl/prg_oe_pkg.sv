@@ -33,10 +33,8 @@ package prg_oe_pkg;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned SCALE_W = 4;
-  localparam int unsigned MAX_SCALE = 14;
   localparam int unsigned SUM_W = 16;
   localparam int unsigned ACKED_W = 16;  // bytes released by one ACK, at most SEND_BUFFER
-  localparam int unsigned TXBUF_READ_LATENCY = 2;
   localparam int unsigned APP_FIFO_WORDS = 256;
   localparam int unsigned APP_FIFO_FRAMES = 32;
   localparam int unsigned HOST_FIFO_WORDS = 128;
@@ -49,7 +47,6 @@ package prg_oe_pkg;
   localparam int unsigned TCP_HEADER_BYTES = 20;
   localparam int unsigned MAX_FRAME_BYTES = 1514;  // without FCS
   localparam int unsigned MAX_FRAME_BEATS = (MAX_FRAME_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
-  localparam int unsigned FRAME_LENGTH_W = $clog2(MAX_FRAME_BYTES + 1);
   localparam int unsigned MAX_PAYLOAD_BYTES = MAX_FRAME_BYTES - HEADER_BYTES;
   localparam int unsigned PAYLOAD_LENGTH_W = $clog2(MAX_PAYLOAD_BYTES + 1);
   localparam int unsigned PAYLOAD_SHIFT = HEADER_BYTES % BEAT_BYTES;  // bytes of payload in beat 3 start here
@@ -60,7 +57,9 @@ package prg_oe_pkg;
   localparam logic [15:0] IP_FLAGS_DF = 16'h4000;
   localparam logic [7:0] TCP_DATA_OFFSET = 8'h50;
 
-  // Byte positions in a frame
+  // The header layout and the flag bits are named whole, although each unit uses only some
+  // of them
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned BYTE_DST_MAC = 0;
   localparam int unsigned BYTE_SRC_MAC = 6;
   localparam int unsigned BYTE_ETHERTYPE = 12;
@@ -92,6 +91,7 @@ package prg_oe_pkg;
   localparam int unsigned TCP_PSH = 3;
   localparam int unsigned TCP_ACK = 4;
   localparam int unsigned TCP_URG = 5;
+  /* verilator lint_on UNUSEDPARAM */
 
   // FRAME KINDS
   typedef enum logic [2:0] {

@@ -161,7 +161,7 @@ module prg_oe_rxout
     emit_beat.data = rotated;
     emit_beat.keep = '1;
     emit_beat.last = 1'b0;
-    emit_beat.user = APP_USER_W'(current.conn);
+    emit_beat.user = APP_USER_W'(current.conn) << APP_USER_CONN_LSB;
     word_pop       = 1'b0;
     carry_load     = 1'b0;
     segment_end    = 1'b0;

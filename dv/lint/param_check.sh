@@ -71,6 +71,12 @@ check_block rtl/prg.f prg_top \
   "INSTRUMENTS=8192|INSTRUMENTS is 8192 but must be a power of two from 256 to 4096" \
   "OPEN_ORDERS=1000|OPEN_ORDERS is 1000 but must be a power of two from 512 to 8192"
 
+check_block rtl/prg_oe.f prg_oe_top \
+  "CONNECTIONS=2|CONNECTIONS is 2 but must be a power of two from 4 to 32" \
+  "CONNECTIONS=12|CONNECTIONS is 12 but must be a power of two from 4 to 32" \
+  "SEND_BUFFER=1024|SEND_BUFFER is 1024 but must be a power of two from 2048 to 16384" \
+  "SEND_BUFFER=32768|SEND_BUFFER is 32768 but must be a power of two from 2048 to 16384"
+
 if [ "$failures" -ne 0 ]; then
   echo "$failures parameter check(s) failed"
   exit 1
