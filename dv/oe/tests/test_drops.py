@@ -177,12 +177,56 @@ async def receive_errors(dut):
     env.receive(wrong_mac)
     env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), ack=(p0.rcv_nxt + 5000) & MASK32))
     await env.quiesce()
+
+    # FIN takes no sequence space and is not acknowledged; its data counts as usual
+    env.receive(peer.segment(p0, p0.snd_nxt, b"", flags="FA"))
+    fin = bytes(range(40))
+    seq = p0.snd_nxt
+    p0.stream += fin
+    p0.snd_nxt = (p0.snd_nxt + len(fin)) & MASK32
+    env.receive(peer.segment(p0, seq, fin, flags="FPA"))
+    await env.quiesce()
+    assert env.app_bytes.get(0, b"")[-len(fin):] == fin, "the data of a FIN segment was not delivered"
+
+    # The window follows the newest segment only (SND.WL1 and SND.WL2)
+    env.receive(peer.segment(p0, p0.snd_nxt, b"", window=1000))
+    env.receive(peer.segment(p0, (p0.snd_nxt - 5) & MASK32, b"", window=2000))
+    await env.quiesce()
+    assert env.model.conns[0].snd_wnd == 1000 << env.setups[0].scale
+    await env.check_registers()
     assert counters[Counter.RX_BAD_CHECKSUM] == 2
     assert counters[Counter.RX_BAD_FCS] == 1
-    assert counters[Counter.RX_DELIVERED] == 0, "a bad or ignored segment delivered bytes"
+    assert counters[Counter.RX_DELIVERED] == 1, "a bad or ignored segment delivered bytes"
     assert counters[Counter.RX_HOST_FRAMES] == 4
     env.receive(peer.data_segment(p0, 30))
     await env.quiesce()
     await env.check_registers()
-    assert counters[Counter.RX_DELIVERED] == 1
+    assert counters[Counter.RX_DELIVERED] == 2
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def host_stall_keeps_segments_flowing(dut):
+    """With the host stream stalled for long, host frames are dropped for room while segments at full rate are not."""
+    env = Env(dut, seed=16)
+    rng = random.Random(16)
+    await env.start(connections=2)
+    env.start_peer()
+    peer = env.peer
+    peer.back_to_back = True
+    env.host_rx_sink.pause = True
+    p0, p1 = peer.conns[0], peer.conns[1]
+    for k in range(200):
+        if k % 10 == 0:
+            peer.queue("host", peer.arp_request(p0.mac, p0.ip, p0.engine_ip))
+        conn = p0 if k % 2 else p1
+        peer.queue("app", peer.data_segment(conn, rng.choice([6, 1460, rng.randint(6, 1460)])))
+    await env.wait_for(lambda: not peer.outbox and env.mac_rx_src.idle())
+    await ClockCycles(dut.i_clk, 200)
+    counters = env.model.counters
+    assert counters[Counter.RX_DROP_APP_ROOM] == 0, "segments were dropped while the host stream was stalled"
+    assert counters[Counter.RX_DROP_HOST_ROOM] == 20 - 9, "host frames were not dropped for room"
+    env.host_rx_sink.pause = False
+    await env.quiesce()
+    await env.check_registers()
     env.finish()
