@@ -467,7 +467,7 @@ class EngineModel:
         if self.input_state == "message" and not ready:
             self.error(f"o_msg_tready low inside {self.current.describe()}")
         low = self.spec_held_low()
-        if low >= VERDICTS and ready:
+        if low >= VERDICTS and ready and self.input_state != "message":
             self.error(f"o_msg_tready high with {low} speculative messages awaiting verdicts")
         if not ready and self.input_state != "message" and self.spec_held_high(cycle) < VERDICTS:
             self.error("o_msg_tready low with the verdict queue not full")

@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -28,6 +29,8 @@ def verdict_policy(env, rng):
 
 
 async def mixed(dut, seed, messages_count, window_changes):
+    # PRG_SEED moves every seed of the run, to explore beyond the fixed ones
+    seed += 1000 * int(os.environ.get("PRG_SEED", 0))
     env = Env(dut, seed=seed)
     rng = random.Random(seed)
     await env.start(scale=rng.randint(0, 3))
@@ -98,4 +101,38 @@ async def small_windows(dut):
     served = sum(1 for c in used if env.peer.conns[c].frames_good)
     env.log.info("frames per connection: %s", [env.peer.conns[c].frames_good for c in used])
     assert served == len(used), "a connection sent nothing"
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def stress(dut):
+    """Mostly speculative messages with slow verdicts, so the verdict queue fills, under heavy backpressure."""
+    seed = 404 + 1000 * int(os.environ.get("PRG_SEED", 0))
+    env = Env(dut, seed=seed)
+    rng = random.Random(seed)
+    await env.start(scale=rng.randint(0, 2))
+    vrng = random.Random(seed + 1)
+    env.verdicts.policy = lambda index: (vrng.random() < 0.5, vrng.choice([1, 12, 13, 40, 300, 1000, 2000]))
+    env.backpressure(
+        mac=phased_pauses(random.Random(seed + 2), [((20, 200), 0.6), ((5, 50), 0.95), ((20, 100), 0.0)]),
+        app=phased_pauses(random.Random(seed + 3), [((20, 200), 0.6), ((50, 300), 1.0)]),
+        host=random_pauses(random.Random(seed + 4), 0.8),
+    )
+    peer = env.peer
+    peer.sending = True
+    peer.data_rate = 0.02
+    peer.impair = dict(loss=0.05, duplicate=0.05, reorder=0.05, corrupt=0.05, fcs=0.05, old=0.05, overlap=0.05)
+    peer.host_rate = 0.004
+    env.start_peer()
+    host = cocotb.start_soon(host_frames(env, random.Random(seed + 5), 10, gap=(50, 500)))
+    await messages(env, rng, 700, spec_share=0.9, gap=[(0, 0), (0, 0), (0, 5), (20, 100)])
+    await host
+    peer.sending = False
+    peer.host_rate = 0
+    await env.quiesce(max_cycles=80000)
+    await env.check_registers()
+    counters = env.model.counters
+    env.log.info("counters: %s", ", ".join(f"{k.name} {counters[k]}" for k in Counter))
+    env.log.info("message input stalled by a full verdict queue in %d cycles", env.stats["msg_valid_not_ready"])
+    assert env.stats["msg_valid_not_ready"] > 0, "the verdict queue never filled"
     env.finish()
