@@ -498,7 +498,7 @@ connection frame:
      - 95 + 20 + 3
 
 Here 20 beats is the longest message frame and 95 beats the longest host
-frame. With eight connections a connection frame waits at most 1,038 cycles.
+frame. With eight connections a connection frame waits at most 998 cycles.
 
 Pending ACK
 ~~~~~~~~~~~
