@@ -2,6 +2,7 @@
 """Draw one-line RTL faults with shuf and append them to the mutant table."""
 
 import argparse
+import collections
 import csv
 import hashlib
 import re
@@ -13,7 +14,6 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-TABLE = HERE / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "result", "note"]
 NOTICE = ("# Deliberate test bugs. Each row is applied to a copy of the committed tree by make mutants "
           "and never to the product, which has no switch for any of them.")
@@ -37,6 +37,43 @@ FOCUS = {
         "prg_csr": (6, ["WRITE CHANNEL", "WRITE DECODE", "WRITE RESPONSE", "COMMAND PULSES"]),
     },
 }
+# The frame builder's checksum, host and output stages are files of one unit with one bench, so they
+# draw with prg_oe_txframe from one pool and share its quota.
+OE_UNITS = {
+    "prg_oe_txin": ["prg_oe_txin"],
+    "prg_oe_txbuf": ["prg_oe_txbuf"],
+    "prg_oe_sched": ["prg_oe_sched"],
+    "prg_oe_txframe": ["prg_oe_txframe", "prg_oe_txframe_csum", "prg_oe_txframe_host", "prg_oe_txframe_out"],
+    "prg_oe_rxparse": ["prg_oe_rxparse"],
+    "prg_oe_rxfifo": ["prg_oe_rxfifo"],
+    "prg_oe_rxout": ["prg_oe_rxout"],
+    "prg_oe_conn": ["prg_oe_conn"],
+    "prg_oe_csr": ["prg_oe_csr"],
+}
+OE_UNIT_TESTS = {
+    "prg_oe_txbuf": "oe_unit.txbuf",
+    "prg_oe_sched": "oe_unit.connsched",
+    "prg_oe_txframe": "oe_unit.txframe",
+    "prg_oe_rxparse": "oe_unit.rxpath",
+    "prg_oe_rxfifo": "oe_unit.rxpath",
+    "prg_oe_rxout": "oe_unit.rxpath",
+    "prg_oe_conn": "oe_unit.connsched",
+}
+OE_TOP_TEST = "oe.test_traffic.mixed_traffic@small"
+
+# Engine names whose last word marks state, a pointer, a count or a frame event
+OE_CONTROL_WORDS = set("state ptr count words end start grant discard dropped complete active due void emit wait flush "
+                       "open opening aborted restored release late closed forced irq gnt urgent fetch deliver "
+                       "accepted ok".split())
+
+Block = collections.namedtuple("Block", "table prefix file_list top units unit_tests top_test focus control_words")
+BLOCKS = {
+    "gate": Block(HERE / "mutants.tsv", "M", "rtl/prg.f", "prg_top", {unit: [unit] for unit in UNITS}, UNIT_TESTS,
+                  TOP_TEST, FOCUS, set()),
+    "oe": Block(HERE / "oe_mutants.tsv", "OE", "rtl/prg_oe.f", "prg_oe_top", OE_UNITS, OE_UNIT_TESTS, OE_TOP_TEST,
+                {}, OE_CONTROL_WORDS),
+}
+
 SECTION = re.compile(r"^\s*// ([A-Z][A-Z0-9 ,-]*)$")
 
 # Names whose last word marks a flag, a handshake or a select rather than data
@@ -119,7 +156,7 @@ def target(prefix):
     return [name for name in re.findall(IDENT, lhs) if name not in ("assign", "return")]
 
 
-def is_control(prefix, body, form):
+def is_control(prefix, body, form, extra_words=frozenset()):
     if form == "condition" or re.search(r"&&|\|\||[=!]=|(?<![<>])[<>](?![<>])|\?|^!|\(!", body):
         return True
     names = target(prefix)
@@ -127,7 +164,7 @@ def is_control(prefix, body, form):
         return False
     name = names[-1] if names[-1] not in ENUM_MEMBERS else names[0]
     word = re.sub(r"(_s\d)?(_r|_nxt)?$", "", name).split("_")[-1]
-    return any(word.endswith(control) for control in CONTROL_WORDS)
+    return any(word.endswith(control) for control in CONTROL_WORDS | extra_words)
 
 
 def outside_casts(body, position):
@@ -217,14 +254,14 @@ def shuffled(items, seed, work):
     return order
 
 
-def builds(path, new_text, work):
-    """Lint the whole design with one mutated file, as the test builds would see it."""
+def builds(path, new_text, work, block):
+    """Lint the whole block with one mutated file, as the test builds would see it."""
     tree = work / "tree"
     shutil.rmtree(tree, ignore_errors=True)
     shutil.copytree(work / "rtl", tree / "rtl")
     (tree / path).write_text(new_text)
     result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl", "-f",
-                             "rtl/prg.f", "--top-module", "prg_top"], cwd=tree, capture_output=True, text=True)
+                             block.file_list, "--top-module", block.top], cwd=tree, capture_output=True, text=True)
     return result.returncode == 0
 
 
@@ -240,33 +277,42 @@ def quotas(sizes, count):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", default="gate", choices=sorted(BLOCKS), help="block whose table is drawn")
     parser.add_argument("--count", type=int, default=30, help="rows to add, in a draw that has no FOCUS entry")
     parser.add_argument("--round", type=int, default=1, help="draw number, part of the random seed")
-    parser.add_argument("--units", default=",".join(UNITS), help="units to draw from")
+    parser.add_argument("--units", default="", help="units to draw from (default all units of the block)")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
 
     rows = []
-    if TABLE.exists():
-        rows = list(csv.DictReader((line for line in TABLE.read_text().splitlines() if not line.startswith("#")),
-                                   delimiter="\t"))
+    if block.table.exists():
+        rows = list(csv.DictReader((line for line in block.table.read_text().splitlines()
+                                    if not line.startswith("#")), delimiter="\t"))
     if args.round == 1 and rows:
         sys.exit("the first draw is already in the table; a later draw needs --round")
     taken = {(row["file"], row["old"]) for row in rows}
 
     work = Path(tempfile.mkdtemp(prefix="prg_draw_"))
     subprocess.run(f"git -C {ROOT} archive HEAD rtl | tar -x -C {work}", shell=True, check=True)
-    units = args.units.split(",")
-    texts = {unit: (work / "rtl" / f"{unit}.sv").read_text() for unit in units}
-    candidates = {unit: logic_lines(texts[unit]) for unit in units}
+    units = args.units.split(",") if args.units else list(block.units)
+    files = {unit: [f"rtl/{name}.sv" for name in block.units[unit]] for unit in units}
+    texts = {path: (work / path).read_text() for unit in units for path in files[unit]}
+
+    # A unit of one file lists its lines by number, a unit of several by file and number
+    def item(unit, path, number):
+        return str(number) if len(files[unit]) == 1 else f"{Path(path).stem}:{number}"
+
+    candidates = {unit: {item(unit, path, number): (path, number, code) for path in files[unit]
+                         for number, code in logic_lines(texts[path])} for unit in units}
     wanted = {}
-    focus = FOCUS.get(args.round)
+    focus = block.focus.get(args.round)
     if focus:
         # A focused draw takes its counts and sections from FOCUS and does not split by kind
         for unit in units:
             count, names = focus.get(unit, (0, []))
-            above = sections(texts[unit])
-            candidates[unit] = [(number, code) for number, code in candidates[unit]
-                                if "*" in names or above[number] in names]
+            above = {path: sections(texts[path]) for path in files[unit]}
+            candidates[unit] = {key: (path, number, code) for key, (path, number, code) in candidates[unit].items()
+                                if "*" in names or above[path][number] in names}
             wanted[(unit, "any")] = count
     else:
         share = quotas({unit: len(lines) for unit, lines in candidates.items()}, args.count)
@@ -280,35 +326,33 @@ def main():
                 wanted[(unit, extra_kind)] += 1
                 extra_kind = "data" if extra_kind == "control" else "control"
 
+    def label(code):
+        (prefix, body, _), form = split(code)
+        return "control" if is_control(prefix, body, form, block.control_words) else "data"
+
     drawn = []
     for unit in units:
-        path = f"rtl/{unit}.sv"
-        lines = dict(candidates[unit])
         for kind in ("any",) if focus else ("control", "data"):
-            pool = []
-            for number, code in candidates[unit]:
-                (prefix, body, _), form = split(code)
-                label = "control" if is_control(prefix, body, form) else "data"
-                if (path, code) not in taken and kind in ("any", label):
-                    pool.append(number)
+            pool = [key for key, (path, _, code) in candidates[unit].items()
+                    if (path, code) not in taken and kind in ("any", label(code))]
             need = wanted[(unit, kind)]
-            for number in map(int, shuffled(pool, f"albany-ptr/{args.round}/{unit}/{kind}", work)):
+            for key in shuffled(pool, f"albany-ptr/{args.round}/{unit}/{kind}", work):
                 if need == 0:
                     break
-                faults = dict(operators(lines[number], texts[unit]))
+                path, number, code = candidates[unit][key]
+                faults = dict(operators(code, texts[path]))
                 if not faults:
                     continue
                 name = shuffled(sorted(faults), f"albany-ptr/{args.round}/{path}:{number}", work)[0]
-                source = texts[unit].splitlines(keepends=True)
-                source[number - 1] = source[number - 1].replace(lines[number], faults[name], 1)
-                if not builds(path, "".join(source), work):
+                source = texts[path].splitlines(keepends=True)
+                source[number - 1] = source[number - 1].replace(code, faults[name], 1)
+                if not builds(path, "".join(source), work, block):
                     print(f"{path}:{number} {name} does not build, skipped")
                     continue
                 # The kind written here is a guess from the line's form and names, and is corrected in
                 # the table after reading the line
-                (prefix, body, _), form = split(lines[number])
-                label = "control" if is_control(prefix, body, form) else "data"
-                drawn.append((path, number, label, lines[number], faults[name], UNIT_TESTS.get(unit, TOP_TEST)))
+                drawn.append((path, number, label(code), code, faults[name],
+                              block.unit_tests.get(unit, block.top_test)))
                 need -= 1
             if need:
                 print(f"{unit}: only {wanted[(unit, kind)] - need} {kind} lines could be drawn")
@@ -316,8 +360,9 @@ def main():
 
     first = len(rows) + 1
     for offset, (path, number, kind, old, new, test) in enumerate(drawn):
-        rows.append(dict(zip(COLUMNS, [f"M{first + offset:02d}", path, str(number), kind, old, new, test, "", ""])))
-    with TABLE.open("w", newline="") as table:
+        rows.append(dict(zip(COLUMNS, [f"{block.prefix}{first + offset:02d}", path, str(number), kind, old, new,
+                                       test, "", ""])))
+    with block.table.open("w", newline="") as table:
         table.write(NOTICE + "\n")
         writer = csv.DictWriter(table, COLUMNS, delimiter="\t", lineterminator="\n", quoting=csv.QUOTE_NONE,
                                 escapechar="\\")
@@ -325,7 +370,6 @@ def main():
         writer.writerows(rows)
     print(f"{len(drawn)} rows added, {len(rows)} in the table")
     print("lines of logic: " + ", ".join(f"{unit} {len(candidates[unit])}" for unit in units))
-
 
 if __name__ == "__main__":
     main()

@@ -15,22 +15,22 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-TABLE = HERE / "mutants.tsv"
+TABLES = {"gate": HERE / "mutants.tsv", "oe": HERE / "oe_mutants.tsv"}
 EQY = HERE / "eqy"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "result", "note"]
-MAX_WAIVED = 2
+MAX_WAIVED = 2  # in each block
 
 
-def read_table():
-    lines = TABLE.read_text().splitlines()
+def read_table(table):
+    lines = table.read_text().splitlines()
     notice = [line for line in lines if line.startswith("#")]
     rows = list(csv.DictReader((line for line in lines if not line.startswith("#")), delimiter="\t",
                                quoting=csv.QUOTE_NONE))
     return notice, rows
 
 
-def write_table(notice, rows):
-    with TABLE.open("w", newline="") as table:
+def write_table(path, notice, rows):
+    with path.open("w", newline="") as table:
         table.write("".join(f"{line}\n" for line in notice))
         writer = csv.DictWriter(table, COLUMNS, delimiter="\t", lineterminator="\n", quoting=csv.QUOTE_NONE,
                                 escapechar="\\")
@@ -71,7 +71,15 @@ def run(command, cwd, log, timeout):
 
 
 def test_command(test, tree, build):
-    """Command for a test name, either unit.UNIT.TEST or MODULE.TEST of the top level."""
+    """Command for a test name: unit.UNIT.TEST or MODULE.TEST of the gate, oe_unit.BENCH or oe.MODULE.TEST@SET of
+    the engine."""
+    if test.startswith("oe_unit."):
+        return ["python3", "dv/oe_unit/run.py", "--build", str(build), "--rtl", str(tree / "rtl"), "--only",
+                test.split(".")[1], "--jobs", "1"]
+    if test.startswith("oe."):
+        name, _, parameter_set = test.removeprefix("oe.").partition("@")
+        return ["python3", "dv/oe/run.py", "--build", str(build), "--rtl", str(tree / "rtl"), "--only", name,
+                "--sets", parameter_set, "--jobs", "1"]
     if test.startswith("unit."):
         _, unit, name = test.split(".")
         return ["python3", "dv/unit/run.py", str(build), "--unit", unit, "--config", "small", "--test", name,
@@ -81,6 +89,24 @@ def test_command(test, tree, build):
 
 def test_outcome(test, output):
     """PASS, FAIL or the reason the test could not run, from the runner's summary line."""
+    if test.startswith("oe_unit."):
+        # A bench counts every size and test it ran, and a known failure counts as neither
+        found = re.findall(r"^(\d+) passed, (\d+) failed$", output, re.M)
+        if not found:
+            return "no result"
+        passed, failed = map(int, found[-1])
+        return "FAIL" if failed else "PASS" if passed else "no result"
+    if test.startswith("oe."):
+        name, _, parameter_set = test.partition("@")
+        found = re.search(rf"^{re.escape(name)}\s+{parameter_set}\s+(PASS|FAIL|SKIP|NOT RUN|KNOWN \w+(?: \w+)?"
+                          rf"|UNEXPECTED PASS)\s+\S+\s+\S+\s*(.*)$", output, re.M)
+        if not found:
+            return "no result"
+        state, note = found.groups()
+        # An assertion ends the simulator before cocotb writes the test's result
+        if state == "NOT RUN" and note == "sim exited early":
+            return "stopped"
+        return {"PASS": "PASS", "FAIL": "FAIL"}.get(state, f"{state.lower()} ({note.strip()})")
     if test.startswith("unit."):
         _, unit, name = test.split(".")
         found = re.search(rf"^{unit}\s+small\s+{name}\s+(pass|FAIL|not run)\s*$", output, re.M)
@@ -94,8 +120,14 @@ def test_outcome(test, output):
     return {"PASS": "PASS", "FAIL": "FAIL"}.get(state, f"{state.lower()} ({' '.join(found.group(2).split())})")
 
 
+def logs(folder):
+    """Every log of a test run, including the engine benches' log.txt."""
+    paths = sorted(folder.rglob("*.log")) + sorted(folder.rglob("log.txt"))
+    return "".join(path.read_text(errors="replace") for path in paths if path.is_file())
+
+
 def how_killed(folder):
-    text = "".join(path.read_text(errors="replace") for path in folder.rglob("*.log"))
+    text = logs(folder)
     if "Assertion failed" in text:
         return "assertion"
     if "SimTimeoutError" in text or "watchdog" in text:
@@ -119,11 +151,27 @@ def baseline_unit(name, base, work, timeout):
     return {name: test_outcome(name, output)}
 
 
+def baseline_engine(parameter_set, test_names, base, work, timeout):
+    """Run the engine's named top-level tests of one parameter set once on the unmutated copy."""
+    (work / "baseline").mkdir(parents=True, exist_ok=True)
+    names = [name.removeprefix("oe.").partition("@")[0] for name in test_names]
+    output = run(["python3", "dv/oe/run.py", "--build", str(work / "baseline" / "oe"), "--rtl", str(base / "rtl"),
+                  "--only", ",".join(names), "--sets", parameter_set, "--jobs", "1"], base,
+                 work / "baseline" / f"oe_{parameter_set}.log", timeout) or ""
+    return {name: test_outcome(name, output) for name in test_names}
+
+
 def baseline(pool, test_names, base, work, timeout):
-    """Start the baseline runs in the pool, the top-level tests together and each unit test alone."""
-    top = [name for name in test_names if not name.startswith("unit.")]
+    """Start the baseline runs in the pool, the top-level tests of each block and set together and each unit test or
+    bench alone."""
+    top = [name for name in test_names if not name.startswith(("unit.", "oe_unit.", "oe."))]
     runs = [pool.submit(baseline_top, top, base, work, timeout)] if top else []
-    runs += [pool.submit(baseline_unit, name, base, work, timeout) for name in test_names if name.startswith("unit.")]
+    engine = sorted({name.partition("@")[2] for name in test_names if name.startswith("oe.")})
+    runs += [pool.submit(baseline_engine, parameter_set,
+                         [name for name in test_names if name.startswith("oe.") and name.endswith(f"@{parameter_set}")],
+                         base, work, timeout) for parameter_set in engine]
+    runs += [pool.submit(baseline_unit, name, base, work, timeout) for name in test_names
+             if name.startswith(("unit.", "oe_unit."))]
     return runs
 
 
@@ -157,7 +205,12 @@ def run_mutant(row, base, work, timeout):
     if output is None:
         return "error", f"time-out after {timeout} s"
     outcome = test_outcome(row["test"], output)
-    if outcome == "FAIL":
+    text = logs(folder)
+    if outcome in ("FAIL", "stopped") and "%Error: Exiting due to" in text:
+        result, note = "error", "does not build"
+    elif outcome == "stopped" and not re.search(r"%(Error|Fatal)", text):
+        result, note = "error", "simulator stopped without an assertion"
+    elif outcome in ("FAIL", "stopped"):
         result, note = "killed", how_killed(folder)
     elif outcome == "PASS":
         result, note = "survived", ""
@@ -269,6 +322,7 @@ def search(chosen, base, work, jobs, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", default="gate", help=f"comma-separated blocks whose tables run, of {', '.join(TABLES)}")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"), help="build folder")
     parser.add_argument("--jobs", type=int, default=8, help="mutants run at once")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
@@ -277,14 +331,21 @@ def main():
     parser.add_argument("--test", default="", help="run the chosen mutants against this test instead, to diagnose")
     parser.add_argument("--search", action="store_true",
                         help="run the chosen mutants against the whole small set and the unit bench, and print the "
-                        "first test that kills each; never recorded")
+                        "first test that kills each; never recorded; the gate only")
     args = parser.parse_args()
 
     start = time.time()
-    notice, rows = read_table()
-    chosen = [row for row in rows if not args.only or row["id"] in args.only.split(",")]
+    blocks = args.block.split(",")
+    unknown = [block for block in blocks if block not in TABLES]
+    if unknown:
+        sys.exit(f"unknown block {', '.join(unknown)}; known: {', '.join(TABLES)}")
+    tables = {block: read_table(TABLES[block]) for block in blocks}
+    block_of = {row["id"]: block for block in blocks for row in tables[block][1]}
+    chosen = [row for block in blocks for row in tables[block][1] if not args.only or row["id"] in args.only.split(",")]
     if (args.test or args.search) and args.record:
         sys.exit("a diagnostic run against another test is never recorded")
+    if args.search and any(block_of[row["id"]] != "gate" for row in chosen):
+        sys.exit("the search covers the gate's rows only")
     if args.test:
         chosen = [dict(row, test=args.test) for row in chosen]
     work = Path(args.build).resolve()
@@ -295,46 +356,72 @@ def main():
     if args.search:
         return search(chosen, base, work, args.jobs, args.timeout)
 
+    def timed(row):
+        begin = time.time()
+        return mutant(row, base, work, args.timeout), time.time() - begin
+
     tests = sorted({row["test"] for row in chosen if not row["note"].startswith("equivalent (eqy)")})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         references = baseline(pool, tests, base, work, args.timeout)
-        results = list(pool.map(lambda row: mutant(row, base, work, args.timeout), chosen))
+        results = list(pool.map(timed, chosen))
         reference = {}
         for future in references:
             reference.update(future.result())
 
     failures = []
-    waived = 0
-    for row, (result, note) in zip(chosen, results):
-        if result == "killed" and reference.get(row["test"]) != "PASS":
+    waived = dict.fromkeys(blocks, 0)
+    seconds = dict.fromkeys(blocks, 0.0)
+    for row, ((result, note), elapsed) in zip(chosen, results):
+        block = block_of[row["id"]]
+        seconds[block] += elapsed
+        if reference.get(row["test"], "").startswith("known") and result != "equivalent":
+            # A test listed as a known issue fails unmutated, so it can kill nothing until it is fixed
+            result, note = "known", f"test is a known issue: {reference[row['test']]}"
+        elif result == "killed" and reference.get(row["test"]) != "PASS":
             result, note = "error", f"test does not pass unmutated: {reference.get(row['test'])}"
         if row["note"].startswith("waived"):
             note = row["note"]
-            waived += result == "survived"
+            waived[block] += result == "survived"
         if result == "error" or (result == "survived" and not note.startswith("waived")):
             failures.append(row["id"])
         row["result"], row["note"] = result, note
         print(f"{row['id']}  {row['file']}:{row['line']:<4} {row['kind']:7} {row['test']:42} {result:10} {note}")
-    if waived > MAX_WAIVED:
-        failures.append(f"{waived} waived, at most {MAX_WAIVED}")
+    for block in blocks:
+        if waived[block] > MAX_WAIVED:
+            failures.append(f"{waived[block]} waived in {block}, at most {MAX_WAIVED}")
     if args.record:
-        write_table(notice, rows)
-    counts = {name: sum(row["result"] == name for row in chosen) for name in ("killed", "survived", "equivalent",
-                                                                              "error")}
-    print(", ".join(f"{count} {name}" for name, count in counts.items()) + f" in {time.time() - start:.0f} s")
+        for block in blocks:
+            write_table(TABLES[block], *tables[block])
+
+    names = ("killed", "survived", "equivalent", "error")
+    if len(blocks) == 1:
+        counts = {name: sum(row["result"] == name for row in chosen) for name in names}
+        print(", ".join(f"{count} {name}" for name, count in counts.items()) + f" in {time.time() - start:.0f} s")
+    else:
+        for block in blocks:
+            counts = {name: sum(row["result"] == name for row in chosen if block_of[row["id"]] == block)
+                      for name in names}
+            print(f"{block}: " + ", ".join(f"{count} {name}" for name, count in counts.items())
+                  + f", {seconds[block]:.0f} s of mutant runs")
+        print(f"all blocks in {time.time() - start:.0f} s")
     if failures:
         print("mutants failed: " + ", ".join(failures))
 
-    # Killed, proved equivalent or waived (at most MAX_WAIVED) is a pass, anything else a failure
-    waivers = sum(row["result"] == "survived" and row["note"].startswith("waived") for row in chosen)
-    passed = counts["killed"] + counts["equivalent"] + min(waivers, MAX_WAIVED)
-    failed = len(chosen) - passed
+    # Killed, proved equivalent or waived (at most MAX_WAIVED a block) is a pass, a known issue neither, anything
+    # else a failure
+    passed = sum(row["result"] in ("killed", "equivalent") for row in chosen)
+    for block in blocks:
+        passed += min(MAX_WAIVED, sum(row["result"] == "survived" and row["note"].startswith("waived")
+                                      for row in chosen if block_of[row["id"]] == block))
+    known = sum(row["result"] == "known" for row in chosen)
+    failed = len(chosen) - passed - known
     if not chosen:
         print("no mutant was selected")
         failed = 1
+    if known:
+        print(f"{known} known issue{'s' if known != 1 else ''}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failures or failed else 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
