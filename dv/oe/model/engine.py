@@ -274,6 +274,7 @@ class EngineModel:
         self.regs = dict(GLOBAL_RESET)
         self.irq_status = 0
         self.irq_history = History(cycle, 0)
+        self.irq_write_cycle = cycle
         self.counters = [0] * len(Counter)
         self.conns = [Connection(c) for c in range(self.connections)]
         self.input_state = "idle"
@@ -287,6 +288,8 @@ class EngineModel:
         self.host_expected = deque()
         self.app_fifo = []
         self.host_fifo = []
+        self.ready_counts = {"app": [], "host": []}  # ready cycles so far, one entry per cycle
+        self.ready_base = {"app": None, "host": None}
         self.last_activity = cycle
         self.messages = []  # every message past its first-beat checks since reset
 
@@ -381,6 +384,8 @@ class EngineModel:
         if kind is None or Resp.SLVERR in allowed and len(allowed) == 1:
             return
         mask = strobe_mask(strobe)
+        if key in (Reg.IRQ_ENABLE, Reg.IRQ_STATUS):
+            self.irq_write_cycle = cycle
         if kind == "rw":
             self.regs[key] = (self.regs[key] & ~mask | data & mask) & GLOBAL_MASKS[key]
         elif kind == "w1c":
@@ -457,7 +462,10 @@ class EngineModel:
     def settled(self, cycle):
         return cycle - self.last_activity >= SETTLE and not self.outstanding()
 
-    def irq_expected(self):
+    def irq_expected(self, cycle):
+        """The value o_irq must have in this cycle, or None within a cycle of a change it follows."""
+        if cycle - self.irq_write_cycle < 2:
+            return None
         return int(bool(self.irq_status & self.regs[Reg.IRQ_ENABLE]))
 
     # MESSAGE INPUT
@@ -941,6 +949,23 @@ class EngineModel:
                 return conn, segment
         return None, segment
 
+    def output_ready(self, which, cycle, ready):
+        """The tready of the app or host receive stream in this cycle, for the release of frames that deliver nothing."""
+        counts = self.ready_counts[which]
+        if not counts:
+            self.ready_base[which] = cycle
+        counts.append((counts[-1] if counts else 0) + int(bool(ready)))
+
+    def _ready_after(self, which, start, cycles):
+        """The first cycle by which the stream was ready in cycles cycles after start, or None."""
+        counts = self.ready_counts[which]
+        base = self.ready_base[which]
+        if base is None or start - base >= len(counts):
+            return None
+        before = counts[start - base - 1] if start - base > 0 else 0
+        index = bisect.bisect_left(counts, before + cycles, max(0, start - base))
+        return base + index if index < len(counts) else None
+
     def _fifo_bounds(self, fifo, cycle):
         """Bounds of (words, frames) held in a receive FIFO at the first beat of a frame in this cycle."""
         used_low = used_high = count_low = count_high = 0
@@ -954,8 +979,13 @@ class EngineModel:
                 low = max(0, s.words_low - out)
                 high = max(0, s.words_high - max(0, s.out_before(cycle - 2)))
             else:
-                # A frame that delivers nothing leaves when it reaches the head of its FIFO.
-                free_at = None if prefix_free is None else max(prefix_free, s.last_cycle) + RELEASE_LAG
+                # A frame that delivers nothing leaves once it is at the head of its FIFO, which the engine may
+                # do only while the stream is ready, so it is surely gone after RELEASE_LAG ready cycles there.
+                if prefix_free is None:
+                    free_at = None
+                else:
+                    which = "app" if fifo is self.app_fifo else "host"
+                    free_at = self._ready_after(which, max(prefix_free, s.last_cycle) + 1, RELEASE_LAG)
                 low = s.words_low if s.last_cycle >= cycle else 0
                 high = s.words_high
             prefix_free = None if prefix_free is None or free_at is None else max(prefix_free, free_at)
@@ -990,8 +1020,14 @@ class EngineModel:
         return used_high, count_high
 
     def _prune(self, fifo):
-        while fifo and fifo[0].done_cycle is not None and fifo[0].done_cycle + 4 * SETTLE < self.cycle:
-            if not fifo[0].delivers and len(fifo) > 1 and fifo[1].done_cycle is None:
+        which = "app" if fifo is self.app_fifo else "host"
+        while fifo:
+            head = fifo[0]
+            if head.delivers:
+                free_at = None if head.done_cycle is None else head.done_cycle + 2
+            else:
+                free_at = self._ready_after(which, head.last_cycle + 1, RELEASE_LAG)
+            if free_at is None or free_at + 4 * SETTLE >= self.cycle:
                 break
             fifo.pop(0)
 
@@ -1010,6 +1046,7 @@ class EngineModel:
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
         room = self.app_room(first_cycle)
+        self.notify("app_room", (first_cycle, room, self._fifo_bounds(self.app_fifo, first_cycle)))
         if room is None:
             self.error(f"testbench: app FIFO room for the segment in cycle {first_cycle} is not decided by the bounds")
             room = True

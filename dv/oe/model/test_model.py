@@ -42,10 +42,13 @@ class Bench:
         self.cycle = 1
         self.conn_ready = 0
         self.verdict_valid = False
+        self.app_ready = 1
 
     def step(self, beat=None, verdict=None, write=None, ready=1):
         m = self.model
         m.begin_cycle(self.cycle)
+        m.output_ready("app", self.cycle, self.app_ready)
+        m.output_ready("host", self.cycle, 1)
         verdict_ready = int(len(m.spec_entries) > m.verdicts_in)
         m.verdict_cycle(self.cycle, int(verdict is not None), verdict_ready, int(bool(verdict)))
         if beat is None:
@@ -131,6 +134,7 @@ class Bench:
         self.model.begin_cycle(self.cycle)
         self.model.rx_frame(first, self.cycle, data, fcs_bad)
         self.step()
+        return first
         return first
 
     def engine_frame(self, c, payload, first, seq=None, ack=None, abort=False, stall=0):
@@ -228,7 +232,7 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.regs[Reg.IRQ_ENABLE], 0xF)
         bench.message(0, b"x" * 10)
         self.assertEqual(m.irq_status, 1 << Irq.MSG_DROPPED)
-        self.assertEqual(m.irq_expected(), 1)
+        self.assertEqual(m.irq_expected(bench.cycle + 2), 1)
         bench.write(Reg.IRQ_STATUS, 1, 0)
         self.assertEqual(m.irq_status, 1)
         bench.write(Reg.IRQ_STATUS, 1)
@@ -636,6 +640,22 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.counters[Counter.RX_DROP_APP_ROOM], 1)
         self.assertEqual(len(m.app_expected), 2)
         self.assertClean(bench)
+
+    def test_discarded_segment_holds_room_while_the_app_stream_stalls(self):
+        # An out-of-order segment leaves the FIFO only after ready cycles at its head, so with the app stream
+        # stalled a largest segment behind it no longer surely fits.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.app_ready = 0
+        bench.receive(bench.peer_frame(0, RCV_START + 5000, SND_START, bytes(1460)))
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, bytes(1460)))
+        bench.idle_until(bench.cycle + 100)
+        self.assertIsNone(m.app_room(bench.cycle))
+        bench.app_ready = 1
+        bench.idle_until(bench.cycle + 40)
+        self.assertTrue(m.app_room(bench.cycle) is not False)
+        m.errors.clear()
 
     def test_host_fifo_takes_nine_short_frames(self):
         bench = Bench()

@@ -280,6 +280,7 @@ class Monitor:
                 env.tx_frame(first, last_offer, t, data, abort)
 
             valid, ready = int(d.o_app_tvalid.value), int(d.i_app_tready.value)
+            model.output_ready("app", t, ready)
             if valid and ready:
                 model.app_beat(t, self.app.data is None)
             done = self.app.beat(t, valid, ready, self._app_sample)
@@ -292,15 +293,16 @@ class Monitor:
                 env.app_packet(first, t, user & 0x1F, data)
 
             valid, ready = int(d.o_host_rx_tvalid.value), int(d.i_host_rx_tready.value)
+            model.output_ready("host", t, ready)
             if valid and ready:
                 model.host_beat(t, self.host_rx.data is None)
             done = self.host_rx.beat(t, valid, ready, self._host_rx_sample)
             if done is not None:
                 model.host_rx_frame(done[0], t, done[2])
 
-            if t % 8 == 0 and model.settled(t):
+            if t % 8 == 0 and model.settled(t) and model.irq_expected(t) is not None:
                 irq = int(d.o_irq.value)
-                if irq != model.irq_expected():
+                if irq != model.irq_expected(t):
                     model.error(f"o_irq {irq} with IRQ_STATUS {model.irq_status:#x} and IRQ_ENABLE {model.regs[Reg.IRQ_ENABLE]:#x}")
             env._tick(t)
 
