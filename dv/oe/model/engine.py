@@ -979,13 +979,14 @@ class EngineModel:
                 low = max(0, s.words_low - out)
                 high = max(0, s.words_high - max(0, s.out_before(cycle - 2)))
             else:
-                # A frame that delivers nothing leaves once it is at the head of its FIFO, which the engine may
-                # do only while the stream is ready, so it is surely gone after RELEASE_LAG ready cycles there.
+                # A frame that delivers nothing leaves once it is at the head of its FIFO. The engine may read
+                # its words out one per cycle and only while the stream is ready, so it is surely gone after
+                # that many ready cycles there, and RELEASE_LAG more.
                 if prefix_free is None:
                     free_at = None
                 else:
                     which = "app" if fifo is self.app_fifo else "host"
-                    free_at = self._ready_after(which, max(prefix_free, s.last_cycle) + 1, RELEASE_LAG)
+                    free_at = self._ready_after(which, max(prefix_free, s.last_cycle) + 1, s.words_high + RELEASE_LAG)
                 low = s.words_low if s.last_cycle >= cycle else 0
                 high = s.words_high
             prefix_free = None if prefix_free is None or free_at is None else max(prefix_free, free_at)
@@ -1019,6 +1020,14 @@ class EngineModel:
         _, used_high, _, count_high = self._fifo_bounds(self.app_fifo if which == "app" else self.host_fifo, cycle + 1)
         return used_high, count_high
 
+    def describe_fifo(self, which):
+        fifo = self.app_fifo if which == "app" else self.host_fifo
+        return "; ".join(
+            f"{x.first_cycle}-{x.last_cycle} {'d' if x.delivers else 'n'} {x.words_low}/{x.words_high} "
+            f"out {x.start_cycle}-{x.done_cycle} {len(x.out_cycles)}"
+            for x in fifo[-8:]
+        )
+
     def _prune(self, fifo):
         which = "app" if fifo is self.app_fifo else "host"
         while fifo:
@@ -1026,7 +1035,7 @@ class EngineModel:
             if head.delivers:
                 free_at = None if head.done_cycle is None else head.done_cycle + 2
             else:
-                free_at = self._ready_after(which, head.last_cycle + 1, RELEASE_LAG)
+                free_at = self._ready_after(which, head.last_cycle + 1, head.words_high + RELEASE_LAG)
             if free_at is None or free_at + 4 * SETTLE >= self.cycle:
                 break
             fifo.pop(0)
@@ -1046,7 +1055,7 @@ class EngineModel:
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
         room = self.app_room(first_cycle)
-        self.notify("app_room", (first_cycle, room, self._fifo_bounds(self.app_fifo, first_cycle)))
+        self.notify("app_room", (first_cycle, room, self._fifo_bounds(self.app_fifo, first_cycle), self.describe_fifo("app")))
         if room is None:
             self.error(f"testbench: app FIFO room for the segment in cycle {first_cycle} is not decided by the bounds")
             room = True

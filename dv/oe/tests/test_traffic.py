@@ -107,6 +107,10 @@ async def small_windows(dut):
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def stress(dut):
     """Mostly speculative messages with slow verdicts, so the verdict queue fills, under heavy backpressure."""
+    await run_stress(dut)
+
+
+async def run_stress(dut):
     seed = 404 + 1000 * int(os.environ.get("PRG_SEED", 0))
     env = Env(dut, seed=seed)
     rng = random.Random(seed)
