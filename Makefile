@@ -61,7 +61,7 @@ elab-oe:
 TEST_BUILD = $(BUILD)
 TEST_JOBS ?= 8
 
-test: test-unit test-top test-oe-unit test-oe
+test: test-unit test-top test-oe-unit test-oe test-adapter
 
 test-top:
 	python3 dv/run.py --build $(TEST_BUILD)/top --coverage --jobs $(TEST_JOBS)
@@ -75,6 +75,11 @@ test-oe-unit:
 
 test-oe:
 	python3 dv/oe/run.py --build $(TEST_BUILD)/oe --jobs $(TEST_JOBS)
+
+# The gate and the engine joined as the adapter, in a testbench top
+.PHONY: test-adapter
+test-adapter:
+	python3 dv/adapter/run.py --build $(TEST_BUILD)/adapter --jobs $(TEST_JOBS)
 
 clean:
 	rm -rf $(BUILD)
