@@ -61,8 +61,8 @@ prg_oe_txin checks a message at its first beat and passes a start event
 prg_oe_txbuf in the same cycle. Each beat goes to the send buffer as it
 arrives. One cycle after the last beat, or after the cycle that drops a
 started message, an end event carries the connection, a good flag and the
-folded payload sum. ``o_msg_tready`` holds high up to the
-expected last beat, so a message that has started is not stalled.
+folded payload sum. ``o_msg_tready`` holds high up to the expected last
+beat, so a message that has started is not stalled.
 
 The due time is the earliest arbitration cycle. Arbitration comes three
 cycles before the first frame beat (``START_LEAD``), so the due time is the
@@ -193,13 +193,12 @@ Frame sequence
 ~~~~~~~~~~~~~~
 
 The MAC output is a register, and only its load enable reaches the builder.
-The builder has two slots. ``o_grant_ready`` is a register that is high in
-the cycle in which the current frame's last beat is loaded, so the next grant
-is taken then and its beat 0 is loaded in the next cycle. The new frame's
-connection fields are looked up in that cycle too, which is why beat 0 takes
-the remote MAC from the lookup rather than from the slot. Frames follow each
-other with no idle cycle. While the MAC stalls, the ready register stays high
-until the last beat is loaded.
+The builder has two slots. ``o_grant_ready`` is a register that is high
+while the current frame's last beat waits to be loaded, so the next grant is
+taken then and its beat 0 is loaded in the cycle after the last beat. With
+the MAC ready, the new frame's connection fields are looked up in that same
+cycle, which is why beat 0 takes the remote MAC from the lookup rather than
+from the slot. Frames follow each other with no idle cycle.
 
 The grant register in prg_oe_sched loads when it is empty or being taken.
 With work queued it is refilled in the cycle the builder takes it, so a grant
