@@ -10,7 +10,7 @@ module prg_oe_txbuf_tb
 
   localparam int REGION_WORDS = SEND_BUFFER / BEAT_BYTES;
   localparam int ROOM_WORDS = MAX_MESSAGE_BEATS;
-  localparam int READ_LATENCY = TXBUF_READ_LATENCY;
+  localparam int READ_LATENCY = 2;  // send-buffer read latency in cycles
   localparam int TAKE_DEADLINE = 3;  // next head after a take, in cycles
   localparam int RELOAD_SLACK = 2 * CONNECTIONS + 4;  // next head after a discard or restore
   localparam int RELEASE_LAG = 6;  // cycles from an event to the release walk's effect on room
