@@ -474,8 +474,12 @@ A new message is eligible when all of these hold:
 * it is not speculative, or its verdict is pass or not yet known;
 * the peer's window holds it: snd_gnt + L - snd_una ≤ snd_wnd.
 
-A pure ACK is eligible when the connection is established, has no unresolved
-frame and has its pending ACK set, and no new message of it is eligible.
+A pure ACK is eligible when the connection is established, has its pending
+ACK set, has no frame between its grant and its end, and no new message of it
+is eligible. A frame in flight carries the acknowledgement itself, and a
+second ACK with the same number would count at the peer as a duplicate ACK,
+so the pure ACK waits for that frame's end, at most one frame more than the
+bound below.
 
 Connections are served round robin by index. Host frames and connection
 frames alternate while both are waiting. The worst-case wait of an eligible
