@@ -20,6 +20,7 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
 include syn/pnr.mk
+include model/model.mk
 
 # LINT
 lint: lint-rtl lint-oe lint-macros lint-params
