@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from model.packets import MASK32
 from model.registers import VERDICTS, Counter, Irq
-from tb.env import Env, budget_ns
+from tb.env import Env, budget_ns, random_pauses
 
 BUDGET_CYCLES = 120000
 
@@ -26,6 +26,7 @@ async def message_drops(dut):
     counters = env.model.counters
     cases = [
         ("length 0", env.message_frame(0, b"", length=0, beats_sent=1), Counter.MSG_DROP_LENGTH),
+        ("length 0 over three beats", env.message_frame(0, bytes(40), length=0), Counter.MSG_DROP_LENGTH),
         ("length 257", env.message_frame(0, bytes(257)), Counter.MSG_DROP_LENGTH),
         ("length 511", env.message_frame(0, bytes(32), length=511), Counter.MSG_DROP_LENGTH),
         ("closed connection", env.message_frame(closed, bytes(20)), Counter.MSG_DROP_CONN),
@@ -229,4 +230,25 @@ async def host_stall_keeps_segments_flowing(dut):
     env.host_rx_sink.pause = False
     await env.quiesce()
     await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def host_transmit(dut):
+    """Host frames go out byte for byte and gapless whatever the host's gaps; one over 128 beats is discarded."""
+    env = Env(dut, seed=17)
+    rng = random.Random(17)
+    await env.start(connections=1)
+    env.start_peer()
+    env.host_tx_src.set_pause_generator(random_pauses(random.Random(18), 0.5))
+    lengths = [60, 2048, 2049, 42, 1514, 2300, 17, 64, 2047]
+    for length in lengths:
+        env.host_frame(bytes([0xFF] * 6) + bytes(rng.randrange(256) for _ in range(length - 6)))
+        if rng.random() < 0.5:
+            env.send_message(0, env.random_payload(rng.randint(1, 256)))
+    await env.host_tx_src.wait()
+    await env.quiesce()
+    await env.check_registers()
+    sent = sum(1 for length in lengths if length <= 2048)
+    assert env.model.counters[Counter.TX_HOST_FRAMES] == sent, "host frames over 128 beats were not discarded alone"
     env.finish()

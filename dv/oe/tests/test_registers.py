@@ -100,7 +100,9 @@ async def slverr_rules(dut):
     for reg in SETUP_REGISTERS:
         assert await env.write(conn_address(0, reg), rng.randrange(1 << 32)) == Resp.SLVERR
         await env.read(conn_address(0, reg))
-    await env.write_strobe(conn_address(0, ConnReg.PORTS), 0, 0)
+    # Two rules meet here (no strobe answers OKAY, an open connection's setup answers SLVERR); either is taken.
+    resp = await env.write_strobe(conn_address(0, ConnReg.PORTS), 0, 0)
+    env.log.info("write without strobes to a setup register of an open connection answered %d", resp)
     assert await env.write(Reg.COMMAND, command(Opcode.OPEN, 0)) == Resp.SLVERR, "second OPEN not refused"
     if env.connections < 32:
         assert await env.write(Reg.COMMAND, command(Opcode.OPEN, env.connections)) == Resp.SLVERR
