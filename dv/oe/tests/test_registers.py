@@ -131,9 +131,14 @@ async def open_command(dut):
     assert value == 0x1234 << 5
     value, _ = await env.read(conn_address(c, ConnReg.STATE))
     assert value & 0x37 == 0x11, f"STATE {value:#x} after OPEN"
+    if env.connections > 4:
+        await env.open(c - 1, window=0xFFFF, scale=14)
+        value, _ = await env.read(conn_address(c - 1, ConnReg.SND_WND))
+        assert value == 0xFFFF << 14, f"SND_WND {value:#x} with the largest scale"
     for _ in range(40):
         await RisingEdge(dut.i_clk)
-    assert int(dut.o_conn_ready.value) == 1 << c, f"o_conn_ready {int(dut.o_conn_ready.value):#x}"
+    opened = 1 << c | (1 << (c - 1) if env.connections > 4 else 0)
+    assert int(dut.o_conn_ready.value) == opened, f"o_conn_ready {int(dut.o_conn_ready.value):#x}"
     env.start_peer()
     env.send_message(c, env.random_payload(100))
     env.receive(env.peer.data_segment(env.peer.conns[c], 50))
@@ -145,7 +150,7 @@ async def open_command(dut):
     firsts = []
     env.subscribers.append(lambda kind, item, cycle: firsts.append(cycle) if kind in ("first_beat", "first_beat_drop") else None)
     distances = []
-    for offset, c in enumerate(range(min(env.connections - 1, 7))):
+    for offset, c in enumerate(range(min(env.connections - (2 if env.connections > 4 else 1), 7))):
         await env.setup(c)
         write = cocotb.start_soon(env.write(Reg.COMMAND, command(Opcode.OPEN, c)))
         await env.send_at(env.message_frame(c, env.random_payload(16)), env.cycle + 2 + offset)
