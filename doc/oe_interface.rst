@@ -307,7 +307,9 @@ Outcomes for one speculative message:
        (MSG_CANCELLED)
    * - not known at the last beat
      - the frame ends with the abort mark (LATE_VERDICT, IRQ_STATUS bit 1)
-       and the message stays queued at the head of its connection
+       and the message stays queued at the head of its connection; if its
+       verdict is still unknown when it is granted again, it is sent
+       speculatively again under the same rules
    * - pass, after a late abort
      - the message is sent again as an ordinary message
    * - cancel, after a late abort
@@ -808,7 +810,9 @@ Connection registers
      - live value, scaled
 
 The setup registers (0x04 to 0x20) reset to zero. A write to them answers
-SLVERR and changes nothing while the connection is not closed.
+SLVERR and changes nothing while the connection is not closed, also when no
+strobe is set. The live fields (0x24 to 0x34) of a connection that has not
+been opened since reset are undefined.
 
 LOCAL_MAC_HI, LOCAL_MAC_LO, LOCAL_IP and IP_CONFIG go into frame headers
 whose checksum parts are prepared up to two cycles ahead, so software must not
