@@ -1,6 +1,6 @@
 export PLATFORM = asap7
 
-# The whole gate unless the caller names one of its units
+# The whole gate unless the caller names one of its units or the order-entry engine (prg_oe_top)
 PRG_UNIT ?= prg_top
 export DESIGN_NAME = $(PRG_UNIT)
 export DESIGN_NICKNAME = $(PRG_UNIT)
@@ -8,7 +8,13 @@ export DESIGN_NICKNAME = $(PRG_UNIT)
 PRG_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 # DESIGN
-export VERILOG_FILES = $(addprefix $(PRG_ROOT)/,$(shell grep -v '^[+-]' $(PRG_ROOT)/rtl/prg.f))
+# The order-entry engine and its units have their own file list and constraints
+PRG_BLOCK = $(if $(filter prg_oe_%,$(PRG_UNIT)),oe,gate)
+PRG_FILE_LIST_gate = rtl/prg.f
+PRG_FILE_LIST_oe = rtl/prg_oe.f
+PRG_SDC_gate = syn/constraints.sdc
+PRG_SDC_oe = syn/constraints_oe.sdc
+export VERILOG_FILES = $(addprefix $(PRG_ROOT)/,$(shell grep -v '^[+-]' $(PRG_ROOT)/$(PRG_FILE_LIST_$(PRG_BLOCK))))
 export VERILOG_DEFINES = -D PRG_ASAP7_MACROS
 # The default build unless the caller names a smaller size
 PRG_ACCOUNTS ?= 16
@@ -26,8 +32,12 @@ PRG_PARAMS_prg_ledger = $(PRG_SIZES_2)
 PRG_PARAMS_prg_check = $(PRG_SIZES_1)
 PRG_PARAMS_prg_rate = $(PRG_SIZES_1)
 PRG_PARAMS_prg_egress =
+# The engine's default build
+PRG_CONNECTIONS ?= 8
+PRG_SEND_BUFFER ?= 4096
+PRG_PARAMS_prg_oe_top = CONNECTIONS $(PRG_CONNECTIONS) SEND_BUFFER $(PRG_SEND_BUFFER)
 export VERILOG_TOP_PARAMS = $(PRG_PARAMS_$(PRG_UNIT))
-export SDC_FILE = $(PRG_ROOT)/syn/constraints.sdc
+export SDC_FILE = $(PRG_ROOT)/$(PRG_SDC_$(PRG_BLOCK))
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

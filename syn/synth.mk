@@ -1,12 +1,17 @@
 # ASAP7 synthesis and the smoke test with macro models, included by the Makefile
 
 SYNTH_BUILD = $(BUILD)/synth
+SYNTH_OE_BUILD = $(BUILD)/synth_oe
 MACRO_BUILD = $(BUILD)/macros
 
-.PHONY: synth test-macros lint-macros
+.PHONY: synth synth-oe test-macros lint-macros
 
 synth:
 	syn/synth.sh $(SYNTH_BUILD)
+
+# The order-entry engine at its default size, with its own constraints and path classes
+synth-oe:
+	syn/synth.sh $(SYNTH_OE_BUILD) prg_oe_top sta_oe.tcl
 
 # The test runner skips +define+ lines in a file list, so the copy of rtl/ sets the define in a
 # file of its own that is compiled first.

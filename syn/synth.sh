@@ -3,6 +3,9 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-$root/build/synth}
+# The gate unless the caller names another top and its timing script in syn/
+unit=${2:-prg_top}
+sta_script=${3:-sta.tcl}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
@@ -13,11 +16,12 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
   export TERM=xterm
 fi
 
-flow=(make -C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build/flow" NUM_CORES=2)
+flow=(make -C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build/flow" NUM_CORES=2
+  PRG_UNIT="$unit")
 "${flow[@]}" synth
-"${flow[@]}" run RUN_SCRIPT="$root/syn/sta.tcl" RUN_LOG_NAME_STEM=sta
+"${flow[@]}" run RUN_SCRIPT="$root/syn/$sta_script" RUN_LOG_NAME_STEM=sta
 
-reports=$build/flow/reports/asap7/prg_top/base
+reports=$build/flow/reports/asap7/$unit/base
 echo
 grep -E "^ +[0-9]+ +[0-9.E+]+ +cells$|fake|DFF" "$reports/synth_stat.txt"
 echo
