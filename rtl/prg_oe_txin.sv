@@ -53,8 +53,9 @@ module prg_oe_txin
   typedef logic [VERDICTS-1:0] verdict_mask_t;
 
   // ONES' COMPLEMENT SUM
-  // Carry-save rows work modulo 2^16 - 1 when the carry out of bit 15 wraps into bit 0, so nine
-  // words reduce to two with four full-adder rows and only the final add propagates a carry.
+  // Carry-save rows work modulo 2^16 - 1 when the carry out of bit 15 wraps into bit 0. The
+  // running sum stays a pair of words, so a beat passes only full-adder rows between the input
+  // and the register, and the one add that propagates a carry follows the end register.
   typedef logic [SUM_W-1:0] word_t;
 
   function automatic logic [2*SUM_W-1:0] carry_save(input word_t first, input word_t second,
@@ -66,26 +67,34 @@ module prg_oe_txin
     return {sum, carry[SUM_W-2:0], carry[SUM_W-1]};
   endfunction
 
-  function automatic word_t beat_sum(input word_t running, input logic [BEAT_W-1:0] data);
-    word_t row0[9];
-    word_t row1[6];
-    word_t row2[4];
-    word_t row3[3];
-    word_t row4[2];
-    row0[0] = running;
+  // The pair and eight words reduce to two in five rows of 10, 7, 5, 4, 3 and 2 words
+  function automatic logic [2*SUM_W-1:0] beat_sum(input logic [2*SUM_W-1:0] running,
+                                                  input logic [BEAT_W-1:0] data);
+    word_t row0[10];
+    word_t row1[ 7];
+    word_t row2[ 5];
+    word_t row3[ 4];
+    word_t row4[ 3];
+    {row0[0], row0[1]} = running;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      row0[word+1] = {data[16*word+:8], data[16*word+8+:8]};  // byte 2k is the high byte
+      row0[word+2] = {data[16*word+:8], data[16*word+8+:8]};  // byte 2k is the high byte
     end
     for (int group = 0; group < 3; group++) begin
       {row1[2*group], row1[2*group+1]} =
           carry_save(row0[3*group], row0[3*group+1], row0[3*group+2]);
     end
-    {row2[0], row2[1]} = carry_save(row1[0], row1[1], row1[2]);
-    {row2[2], row2[3]} = carry_save(row1[3], row1[4], row1[5]);
+    row1[6] = row0[9];
+    for (int group = 0; group < 2; group++) begin
+      {row2[2*group], row2[2*group+1]} =
+          carry_save(row1[3*group], row1[3*group+1], row1[3*group+2]);
+    end
+    row2[4] = row1[6];
     {row3[0], row3[1]} = carry_save(row2[0], row2[1], row2[2]);
     row3[2] = row2[3];
+    row3[3] = row2[4];
     {row4[0], row4[1]} = carry_save(row3[0], row3[1], row3[2]);
-    return ones_add(row4[0], row4[1]);
+    row4[2] = row3[3];
+    return carry_save(row4[0], row4[1], row4[2]);
   endfunction
 
   function automatic verdict_mask_t lowest_free(input verdict_mask_t free);
@@ -106,9 +115,11 @@ module prg_oe_txin
   logic [BEATS_W-1:0] expected_r;  // beats still due up to the expected last beat
   logic [BEAT_BYTES_W-1:0] last_byte_r;  // index of the last payload byte in the last beat
   logic [CONN_W-1:0] conn_r;
-  word_t sum_r;
+  logic [2*SUM_W-1:0] sum_r;  // carry-save pair
   logic end_valid_r;
-  msg_end_t end_r;
+  logic [CONN_W-1:0] end_conn_r;
+  logic end_ok_r;
+  logic [2*SUM_W-1:0] end_sum_r;
   txin_events_t events_r;
   verdict_state_e verdict_r[VERDICTS];
   verdict_mask_t done_r;
@@ -309,7 +320,7 @@ module prg_oe_txin
   // Bytes past the length in the last beat count as zero, which also pads an odd length.
   logic [BEAT_BYTES_W-1:0] last_byte;
   logic [BEAT_W-1:0] payload;
-  word_t sum_nxt;
+  logic [2*SUM_W-1:0] sum_nxt;
 
   always_comb begin
     last_byte = first_beat ? BEAT_BYTES_W'(tuser_length - 1'b1) : last_byte_r;
@@ -331,22 +342,21 @@ module prg_oe_txin
   end
 
   // END EVENT
-  msg_end_t end_nxt_fields;
-
-  always_comb begin
-    end_nxt_fields.conn = first_beat ? tuser_conn : conn_r;
-    end_nxt_fields.ok   = end_ok_nxt;
-    end_nxt_fields.sum  = sum_nxt;
-  end
-
   always_ff @(posedge i_clk) begin
     if (end_nxt) begin
-      end_r <= end_nxt_fields;
+      end_conn_r <= first_beat ? tuser_conn : conn_r;
+      end_ok_r   <= end_ok_nxt;
+      end_sum_r  <= sum_nxt;
     end
   end
 
   assign o_end_valid = end_valid_r;
-  assign o_end = end_r;
+
+  always_comb begin
+    o_end.conn = end_conn_r;
+    o_end.ok   = end_ok_r;
+    o_end.sum  = ones_add(end_sum_r[2*SUM_W-1:SUM_W], end_sum_r[SUM_W-1:0]);
+  end
 
   // VERDICT QUEUE
   // Entries are taken from the free ones, and the order of the verdicts is kept by a queue of
