@@ -3,8 +3,8 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from model.engine import RX_LAG
-from model.packets import HEADER_BYTES, beats
+from model.engine import GRANT_LEAD, RX_LAG
+from model.packets import HEADER_BYTES, MASK32, beats
 from model.registers import Counter
 from tb.env import Env, budget_ns
 from tb.traffic import messages
@@ -25,6 +25,55 @@ def frame_gaps(env, since):
     return [b[0] - a[2] - 1 for a, b in zip(frames, frames[1:])]
 
 
+def surely_eligible(env, m, frame_index, cycle):
+    """True when message m, sent by the frame at frame_index, could have had its first beat in cycle.
+
+    The grant comes at the latest GRANT_LEAD cycles before the first beat, so every condition must hold by
+    then. Where the rules leave room, the message is taken as not eligible: a speculative frame before it on
+    its connection holds it until that frame's end, and its own last beat must have arrived.
+    """
+    model = env.model
+    grant = cycle - GRANT_LEAD
+    fb = beats(HEADER_BYTES + m.length)
+    start = m.first_cycle + max(4, m.beats)
+    if m.spec and not (m.verdict is True and m.verdict_cycle + 1 <= grant):
+        start = m.first_cycle + max(4, m.beats, model.verdict_latency + 2 - fb)
+    if start > cycle or m.last_cycle is None or m.last_cycle + 1 > grant:
+        return False
+    by_serial = {x.serial: x for x in model.messages}
+    for first, _, end, kind, conn, serial, abort in reversed(env.frame_log[:frame_index]):
+        if kind != "message" or conn != m.conn:
+            continue
+        previous = by_serial[serial]
+        if previous is m:
+            return False
+        resolved = end + 1 if previous.spec or abort or previous.last_cycle is None else previous.last_cycle + 1
+        if resolved > grant:
+            return False
+        break
+    conn = model.conns[m.conn]
+    edges = conn.edge_history.between(m.first_cycle - RX_LAG, cycle)
+    return all(((m.seq + m.length - una) & MASK32) <= wnd for una, wnd in edges)
+
+
+def idle_with_work(env, since):
+    """Idle cycles between frames after cycle since in which a later message frame was surely eligible."""
+    by_serial = {m.serial: m for m in env.model.messages}
+    log = env.frame_log
+    cases = []
+    for index in range(1, len(log)):
+        before, after = log[index - 1], log[index]
+        if before[0] < since or after[0] - before[2] <= 1:
+            continue
+        for later in range(index, len(log)):
+            if log[later][3] == "message":
+                m = by_serial[log[later][5]]
+                if m.seq is not None and surely_eligible(env, m, later, after[0] - 1):
+                    cases.append((before[2], after[0], m.describe()))
+                break
+    return cases
+
+
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def e1_back_to_back_one_connection(dut):
     """Back-to-back messages on one connection with the MAC ready every cycle; the peer checks every sequence number."""
@@ -42,9 +91,13 @@ async def e1_back_to_back_one_connection(dut):
     await env.msg_src.wait()
     await env.quiesce()
     gaps = frame_gaps(env, start)
-    env.log.info("review E1: %d frames, idle cycles between them: max %d", len(gaps) + 1, max(gaps))
+    idle = idle_with_work(env, start)
+    env.log.info("review E1: %d frames, idle cycles between them: max %d, %d gaps with work eligible",
+                 len(gaps) + 1, max(gaps), len(idle))
+    assert not idle, f"idle cycles between frames while a message was eligible (end, next start, message): {idle[:4]}"
 
     # The same with peer data, so pure ACKs and piggybacked ACKs fall between the grants
+    start = env.cycle
     peer.sending = True
     peer.data_rate = 0.05
     peer.sizes = (1, 200)
@@ -53,6 +106,11 @@ async def e1_back_to_back_one_connection(dut):
     await messages(env, rng, 100, connections=[0], spec_share=1.0, gap=(0, 0))
     peer.sending = False
     await env.quiesce()
+    gaps = frame_gaps(env, start)
+    idle = idle_with_work(env, start)
+    env.log.info("review E1 with peer data: %d frames, %d idle cycles between them, %d gaps with work eligible",
+                 len(gaps) + 1, sum(gaps), len(idle))
+    assert not idle, f"idle cycles between frames while a message was eligible (end, next start, message): {idle[:4]}"
     await env.check_registers()
     counters = env.model.counters
     assert counters[Counter.TX_MESSAGE_FRAMES] == 550 and counters[Counter.TX_ABORTED_FRAMES] == 0
@@ -167,7 +225,10 @@ async def e5_verdict_at_the_deadline(dut):
             # A pass that arrives while the MAC stalls the last beat comes after the mark was decided.
             env.stall = 4
             first_offer = latency + 1
-            frames = await deadline_case(env, length, max(latency + 1, first_offer + 1), True, 4, "pass during the stall")
+            delay = max(latency + 1, first_offer + 1)
+            late = env.model.counters[Counter.LATE_VERDICT]
+            frames = await deadline_case(env, length, delay, True, 4, "pass during the stall")
+            check_stalled_pass(env, frames, length, delay, late)
     await env.check_registers()
     env.log.info("review E5: late verdicts %d", env.model.counters[Counter.LATE_VERDICT])
     env.finish()
@@ -175,6 +236,28 @@ async def e5_verdict_at_the_deadline(dut):
 
 def model_first(env):
     return env.model.spec_first_cycles[-1]
+
+
+def check_stalled_pass(env, frames, length, delay, late_before):
+    """The mark of a frame whose pass may come while its last beat is stalled, against the model's message."""
+    model = env.model
+    m = model.spec_entries[-1]
+    first = model.spec_first_cycles[-1]
+    fb = beats(HEADER_BYTES + length)
+    start, last_offer, end, _, _, _, abort = frames[0]
+    assert last_offer == start + fb - 1, f"pass during the stall: last beat first valid in cycle {last_offer - first}"
+    assert m.verdict is True and m.verdict_cycle == first + delay, "pass during the stall: the verdict went elsewhere"
+    expected = not (m.verdict_known(last_offer) and m.verdict)
+    assert abort == expected, (
+        f"pass during the stall, length {length}: abort mark {int(abort)}, expected {int(expected)} "
+        f"(last beat first valid in cycle {last_offer - first}, verdict known in cycle {delay + 1})"
+    )
+    if expected:
+        # The late pass sends the message again as an ordinary one.
+        assert len(frames) == 2 and not frames[1][6], "a pass after a late abort was not sent again"
+        assert model.counters[Counter.LATE_VERDICT] == late_before + 1
+    else:
+        assert len(frames) == 1 and model.counters[Counter.LATE_VERDICT] == late_before
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
