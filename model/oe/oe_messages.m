@@ -511,51 +511,45 @@ ruleset i: SlotIn do
                         | in_window(add(s.seq, s.len - 1), rcv_nxt, RCV_WND);
         endif;
 
+        -- Acknowledgement and window, from every good segment
+        if before(snd_nxt, s.ack) then
+          error "peer acknowledges bytes that were never sent";
+        endif;
+        advance := before(snd_una, s.ack);
+        if advance then
+          snd_una := s.ack;
+          dup_count := 0;
+          if WITHDRAW_FAST_RTX then fast_rtx := false; endif;
+          for m: MsgId do
+            if msg[m].state = M_SENT then
+              if dist(msg[m].seq, snd_una) >= length_of(m) & dist(msg[m].seq, snd_una) < HALF then
+                end_message(m, M_ACKED);
+              endif;
+            endif;
+          endfor;
+          if snd_una = snd_nxt then goback := false; undefine rtx_seq; endif;
+        elsif s.ack = snd_una & s.len = 0 & s.wnd = snd_wnd & snd_una != snd_nxt then
+          if dup_count < DUP_THRESHOLD then
+            dup_count := dup_count + 1;
+            if dup_count = DUP_THRESHOLD then fast_rtx := true; endif;
+          endif;
+        endif;
+        if (WINDOW_ON_ADVANCE & advance)
+           | (!before(s.ack, snd_una)
+              & (before(snd_wl1, s.seq) | (snd_wl1 = s.seq & !before(s.ack, snd_wl2)))) then
+          snd_wnd := s.wnd;
+          snd_wl1 := s.seq;
+          snd_wl2 := s.ack;
+        endif;
+
+        -- Payload
         if !acceptable then
           pending_ack := true;
-        else
-          -- Acknowledgement and window
-          if before(snd_nxt, s.ack) then
-            error "peer acknowledges bytes that were never sent";
+        elsif s.len > 0 then
+          if s.seq = rcv_nxt & room then
+            rcv_nxt := add(rcv_nxt, s.len);
           endif;
-          advance := before(snd_una, s.ack);
-          if advance then
-            snd_una := s.ack;
-            dup_count := 0;
-            if WITHDRAW_FAST_RTX then fast_rtx := false; endif;
-            for m: MsgId do
-              if msg[m].state = M_SENT then
-                if dist(msg[m].seq, snd_una) >= length_of(m) & dist(msg[m].seq, snd_una) < HALF then
-                  end_message(m, M_ACKED);
-                endif;
-              endif;
-            endfor;
-            if snd_una = snd_nxt then goback := false; undefine rtx_seq; endif;
-          elsif s.ack = snd_una & s.len = 0 & s.wnd = snd_wnd & snd_una != snd_nxt then
-            if dup_count < DUP_THRESHOLD then
-              dup_count := dup_count + 1;
-              if dup_count = DUP_THRESHOLD then fast_rtx := true; endif;
-            endif;
-          endif;
-          if (WINDOW_ON_ADVANCE & advance)
-             | (!before(s.ack, snd_una)
-                & (before(snd_wl1, s.seq) | (snd_wl1 = s.seq & !before(s.ack, snd_wl2)))) then
-            snd_wnd := s.wnd;
-            snd_wl1 := s.seq;
-            snd_wl2 := s.ack;
-          endif;
-
-          -- Payload
-          if s.len > 0 then
-            if s.seq = rcv_nxt then
-              if room then
-                rcv_nxt := add(rcv_nxt, s.len);
-                pending_ack := true;
-              endif;
-            else
-              pending_ack := true;
-            endif;
-          endif;
+          pending_ack := true;
         endif;
       endif;
     endrule;

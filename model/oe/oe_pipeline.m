@@ -18,6 +18,8 @@ const
   SET_OVER_CLEAR: true;        -- pending ACK set wins over a clear in the same cycle
   ACK_CLEAR: 0;                -- 0 good end with equal ACK, 1 any good end, 2 at grant
   HOLD_TO_APPLY: true;         -- a frame blocks its connection until its done event is applied
+  END_HOLD_TO_APPLY: true;     -- and until its message end event is applied
+  ACK_AFTER_FRAME: true;       -- a pure ACK waits while a frame is between grant and end
   STALL_BOUND: 24;             -- cycles without progress allowed while draining
 
 type
@@ -254,6 +256,7 @@ ruleset msg_in: MsgInput; verdict_in: VerdictInput; rx_in: RxInput; mac_ready: b
   var m: MsgRef;
   var eligible: boolean;
   var unres: boolean;
+  var in_flight: boolean;
   var grant_free: boolean;
   var discard: boolean;
   var ack_clear: boolean;
@@ -283,6 +286,7 @@ ruleset msg_in: MsgInput; verdict_in: VerdictInput; rx_in: RxInput; mac_ready: b
     -- SCHEDULER INPUTS
     -- Eligibility reads the state registered before this edge.
     unres := unresolved();
+    in_flight := grant.valid | staged.valid | current.valid;
     h := head();
     eligible := false;
     discard := false;
@@ -348,7 +352,8 @@ ruleset msg_in: MsgInput; verdict_in: VerdictInput; rx_in: RxInput; mac_ready: b
       next_grant.ack := rcv_nxt;
       desc[h].state := M_GRANTED;
       gnt_delta := desc[h].len;
-    elsif pending_ack & !unres & grant_free then
+    elsif pending_ack & !unres & grant_free
+          & !(ACK_AFTER_FRAME & in_flight) then
       next_grant.valid := true;
       next_grant.kind := F_ACK;
       next_grant.msg := 0;
@@ -439,6 +444,7 @@ ruleset msg_in: MsgInput; verdict_in: VerdictInput; rx_in: RxInput; mac_ready: b
         end_event.valid := true;
         end_event.msg := m;
         end_event.dropped := true;
+        if !END_HOLD_TO_APPLY then desc[m].complete := true; endif;
         in_msg := 0;
         in_beats := 0;
       else
@@ -447,6 +453,7 @@ ruleset msg_in: MsgInput; verdict_in: VerdictInput; rx_in: RxInput; mac_ready: b
           end_event.valid := true;
           end_event.msg := m;
           end_event.dropped := false;
+          if !END_HOLD_TO_APPLY then desc[m].complete := true; endif;
           in_msg := 0;
           in_beats := 0;
         endif;
