@@ -76,7 +76,7 @@ def budget_ns(cycles):
 
 
 class ConnSetup:
-    def __init__(self, index, rng, window=0xFFFF, scale=0, rcv_window=None):
+    def __init__(self, index, rng, window=0xFFFF, scale=0, rcv_window=None, rcv_start=None):
         self.index = index
         self.remote_mac = 0x02_50_00_00_00_00 | rng.randrange(1 << 24) << 8 | index
         self.remote_ip = 0x0A_02_00_00 | index << 8 | rng.randrange(1, 255)
@@ -84,7 +84,7 @@ class ConnSetup:
         self.remote_port = 30000 + rng.randrange(1000)
         # Start close to the wrap of the sequence space so modulo arithmetic is exercised.
         self.snd_start = (0xFFFFF000 + rng.randrange(0x2000)) & MASK32
-        self.rcv_start = rng.randrange(1 << 32)
+        self.rcv_start = rng.randrange(1 << 32) if rcv_start is None else rcv_start & MASK32
         self.window = window
         self.scale = scale
         self.rcv_window = rng.randrange(0x1000, 0x10000) if rcv_window is None else rcv_window

@@ -60,6 +60,7 @@ class PeerConnection:
         self.frames_good = 0
         self.frames_aborted = 0
         self.acks_from_engine = 0
+        self.acks_lost = 0
 
     def unacked(self):
         return diff(self.snd_nxt, self.snd_una)
@@ -83,6 +84,7 @@ class Peer:
         self.gap = (0, 6)  # idle cycles between frames
         self.back_to_back = False
         self.impair = {}  # loss, duplicate, reorder, corrupt, fcs, old, keepalive: chance per data segment
+        self.ack_loss = 0.0  # chance that the acknowledgement of a good frame from the engine is lost
         self.host_rate = 0.0  # chance per cycle of a frame for the host stream
         self.margin = 8  # words kept free beyond the room the engine needs for a largest frame
         self.next_send = 0
@@ -137,6 +139,10 @@ class Peer:
                     conn.ack_due = cycle + self.rng.randint(*self.ack_delay)
         elif seq != conn.rcv_nxt:
             self.error(f"connection {conn.index}: pure ACK carries seq {seq:#010x}, expected {conn.rcv_nxt:#010x}")
+        if self.ack_loss and self.rng.random() < self.ack_loss:
+            # The payload arrives but the acknowledgement is taken as lost, so the peer retransmits old bytes.
+            conn.acks_lost += 1
+            return conn
         self._engine_ack(conn, ack, cycle, pure=not payload)
         return conn
 

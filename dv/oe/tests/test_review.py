@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from model.engine import GRANT_LEAD, RX_LAG
-from model.packets import HEADER_BYTES, MASK32, beats
+from model.packets import HEADER_BYTES, MASK32, beats, seq_diff
 from model.registers import Counter
 from tb.env import Env, budget_ns
 from tb.traffic import messages
@@ -17,6 +17,16 @@ LONGEST_HOST_FRAME = 95
 def worst_wait(connections):
     """Cycles an eligible connection frame waits at most with the MAC ready, from the scheduling rules."""
     return LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (connections - 1) + LONGEST_HOST_FRAME * connections + 3
+
+
+def answer_bound(env):
+    """Cycles from a segment that must be answered to the end of the good frame that carries the answer.
+
+    The pending ACK may wait for an unresolved speculative frame of its connection, then for every other
+    connection and host frame, and for one frame of its own connection on the wire.
+    """
+    latency = env.model.verdict_latency
+    return RX_LAG + (latency + 2 + LONGEST_MESSAGE_FRAME) + worst_wait(env.connections) + LONGEST_MESSAGE_FRAME
 
 
 def frame_gaps(env, since):
@@ -124,7 +134,7 @@ async def e2_cancelled_frames_with_peer_data(dut):
     rng = random.Random(42)
     await env.start()
     latency = env.model.verdict_latency
-    bound = RX_LAG + (latency + 2 + LONGEST_MESSAGE_FRAME) + worst_wait(env.connections) + LONGEST_MESSAGE_FRAME
+    bound = answer_bound(env)
     env.acks.bound = bound
     env.start_peer()
     peer = env.peer
@@ -150,6 +160,164 @@ async def e2_cancelled_frames_with_peer_data(dut):
     env.results["targets"] = [f"review E2 ack delay: {max(delays)} cycles (bound {bound})"]
     assert env.model.counters[Counter.MSG_CANCELLED] >= 80, "too few cancelled frames"
     assert env.model.counters[Counter.TX_ABORTED_FRAMES] >= 40, "too few aborted frames on the wire"
+    env.finish()
+
+
+class AnswerLog:
+    """Segments that must each be answered, and the good frames that answer them, per connection."""
+
+    def __init__(self, env):
+        self.env = env
+        self.segments = []  # (connection, last beat, rcv_nxt, kind)
+        self.answers = {}  # connection: [(end, ack)]
+        env.subscribers.append(self.event)
+
+    def event(self, kind, item, cycle):
+        model = self.env.model
+        if kind == "rx_segment":
+            c, segment, good, delivered = item
+            rcv_nxt = model.conns[c].rcv_nxt
+            if not good or delivered:
+                return
+            size = segment.payload_length
+            if size and seq_diff((segment.seq + size) & MASK32, rcv_nxt) <= 0:
+                self.segments.append((c, cycle, rcv_nxt, "old"))
+            elif not size and seq_diff(segment.seq, rcv_nxt) == -1:
+                self.segments.append((c, cycle, rcv_nxt, "keepalive"))
+        elif kind == "tx_ack":
+            c, segment = item
+            self.answers.setdefault(c, []).append((cycle, segment.ack))
+        elif kind == "tx_message" and not item[2]:
+            m, segment = item[0], item[1]
+            self.answers.setdefault(m.conn, []).append((cycle, segment.ack))
+
+    def delays(self):
+        """(segment, cycles to the end of its answer or None) for every logged segment."""
+        result = []
+        for c, cycle, rcv_nxt, kind in self.segments:
+            ends = [end for end, ack in self.answers.get(c, []) if end > cycle and seq_diff(ack, rcv_nxt) >= 0]
+            result.append(((c, cycle, kind), min(ends) - cycle if ends else None))
+        return result
+
+
+async def old_segment_case(env, c, frame, name, bound, answered=True):
+    """One segment to an idle connection: a single pure ACK with rcv_nxt must follow, or nothing."""
+    model = env.model
+    dut = env.dut
+    acks = []
+
+    def watch(kind, item, cycle):
+        if kind == "tx_ack":
+            acks.append((item[0], item[1], cycle))
+
+    before = len(env.frame_log)
+    env.subscribers.append(watch)
+    env.receive(frame)
+    await env.mac_rx_src.wait()
+    await ClockCycles(dut.i_clk, 2)
+    last = env.rx_log[-1][1]
+    await ClockCycles(dut.i_clk, bound + 40)
+    env.subscribers.remove(watch)
+    frames = env.frame_log[before:]
+    conn = model.conns[c]
+    env.log.info("review E3 %s: %s", name, [(f[3], f[4], f[0] - last, f[2] - last) for f in frames])
+    if not answered:
+        assert not frames, f"E3 {name}: {len(frames)} frames answer a segment that needs no ACK"
+        return None
+    assert len(frames) == 1 and len(acks) == 1, f"E3 {name}: {len(frames)} frames, {len(acks)} pure ACKs, expected one"
+    first, _, end, kind, conn_index, _, abort = frames[0]
+    _, segment, _ = acks[0]
+    assert conn_index == c and not abort and first > last, f"E3 {name}: frame {frames[0]} after the segment in cycle {last}"
+    assert segment.ack == conn.rcv_nxt and segment.seq == conn.snd_gnt, (
+        f"E3 {name}: ACK carries seq {segment.seq:#010x} ack {segment.ack:#010x}, "
+        f"model snd_gnt {conn.snd_gnt:#010x} rcv_nxt {conn.rcv_nxt:#010x}"
+    )
+    assert end - last <= bound, f"E3 {name}: answered after {end - last} cycles, bound {bound}"
+    return end - last
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def e3_old_segments_answered(dut):
+    """The peer loses the engine's ACKs and retransmits old bytes: every old segment and keepalive is answered."""
+    env = Env(dut, seed=45)
+    rng = random.Random(45)
+    connections = min(env.connections, 4)
+    await env.start(connections=0)
+    # The peer's stream of connection 0 crosses the sequence wrap.
+    await env.open(0, rcv_start=(1 << 32) - 700)
+    for c in range(1, connections):
+        await env.open(c)
+    env.start_peer()
+    peer = env.peer
+    model = env.model
+    bound = answer_bound(env)
+    env.acks.bound = bound
+    answers = AnswerLog(env)
+
+    # Directed cases on an idle engine, the peer's retransmission timer held off
+    peer.ack_loss = 1.0
+    peer.retransmit_timeout = 1 << 30
+    p0 = peer.conns[0]
+    for _ in range(3):
+        env.receive(peer.data_segment(p0, 300))
+    await env.mac_rx_src.wait()
+    await ClockCycles(dut.i_clk, bound)
+    rcv_nxt = model.conns[0].rcv_nxt
+    assert rcv_nxt == p0.snd_nxt and p0.acks_lost >= 1, "the peer's data was not delivered and acknowledged"
+    cases = [
+        ("the last segment again", peer.resend_segment(p0, (rcv_nxt - 300) & MASK32, 300), True),
+        ("old bytes across the wrap", peer.resend_segment(p0, (p0.peer_start + 600) & MASK32, 200), True),
+        ("the first byte again", peer.resend_segment(p0, p0.peer_start, 1), True),
+        ("one byte at rcv_nxt - 1", peer.resend_segment(p0, (rcv_nxt - 1) & MASK32, 1), True),
+        ("keepalive at rcv_nxt - 1", peer.keepalive(p0), True),
+        ("largest segment ending at rcv_nxt", peer.segment(p0, (rcv_nxt - 1460) & MASK32, bytes(1460)), True),
+        ("a window behind", peer.segment(p0, (rcv_nxt - 40000) & MASK32, bytes(100)), True),
+        ("ACK at rcv_nxt", peer.ack_segment(p0), False),
+    ]
+    for c in range(1, connections):
+        cases.append((f"keepalive at rcv_nxt - 1 on connection {c}", peer.keepalive(peer.conns[c]), True))
+    delays = []
+    for name, frame, answered in cases:
+        c = next(index for index, conn in peer.conns.items() if frame[26:30] == conn.ip.to_bytes(4, "big"))
+        delay = await old_segment_case(env, c, frame, name, bound, answered)
+        if delay is not None:
+            delays.append(delay)
+    assert model.conns[0].rcv_nxt == rcv_nxt, "an old segment moved rcv_nxt"
+    assert model.counters[Counter.RX_OLD] == 6
+    await env.check_registers()
+
+    # Two old segments back to back: the second arrives while the answer to the first is on its way.
+    answered_before = len(env.acks.delays)
+    for _ in range(2):
+        env.receive(peer.resend_segment(p0, (rcv_nxt - 100) & MASK32, 100))
+    await env.mac_rx_src.wait()
+    await ClockCycles(dut.i_clk, bound + 40)
+    assert len(env.acks.delays) >= answered_before + 2, "back-to-back old segments were not both answered"
+
+    # Mixed traffic with most ACKs lost, so the peer keeps retransmitting bytes the engine already has
+    peer.retransmit_timeout = 150
+    peer.ack_loss = 0.7
+    peer.sending = True
+    peer.data_rate = 0.03
+    peer.sizes = (1, 400)
+    peer.impair = dict(keepalive=0.15, old=0.1)
+    await messages(env, rng, 300, connections=list(range(connections)), spec_share=0.3, gap=(0, 40))
+    peer.sending = False
+    peer.ack_loss = 0.0
+    await env.quiesce()
+    await env.check_registers()
+
+    results = answers.delays()
+    missing = [case for case, delay in results if delay is None]
+    late = [(case, delay) for case, delay in results if delay is not None and delay > bound]
+    counts = {kind: sum(case[2] == kind for case, _ in results) for kind in ("old", "keepalive")}
+    worst = max(delay for _, delay in results if delay is not None)
+    lost = sum(conn.acks_lost for conn in peer.conns.values())
+    env.log.info("review E3: %s answered, worst %d cycles (bound %d), %d engine ACKs lost at the peer", counts, worst, bound, lost)
+    env.results["targets"] = [f"review E3 answer delay: {worst} cycles (bound {bound})"]
+    assert not missing, f"old segments or keepalives never answered (connection, cycle, kind): {missing[:4]}"
+    assert not late, f"old segments or keepalives answered late: {late[:4]}"
+    assert counts["old"] >= 40 and counts["keepalive"] >= 15, f"too few old segments or keepalives: {counts}"
     env.finish()
 
 
