@@ -34,77 +34,60 @@ module prg_oe_conn
   typedef logic signed [SEQ_W-1:0] seq_diff_t;
 
   // TABLE
-  conn_state_e                    state_r             [CONNECTIONS];
-  logic        [GENERATION_W-1:0] generation_r        [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_una_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_gnt_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_nxt_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] rcv_nxt_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wnd_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl1_r           [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl2_r           [CONNECTIONS];
-  logic        [     SCALE_W-1:0] scale_r             [CONNECTIONS];
-  logic                           pending_r           [CONNECTIONS];
+  conn_state_e                    state_r     [CONNECTIONS];
+  logic        [GENERATION_W-1:0] generation_r[CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_una_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_gnt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_nxt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] rcv_nxt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wnd_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl1_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl2_r   [CONNECTIONS];
+  logic        [     SCALE_W-1:0] scale_r     [CONNECTIONS];
+  logic                           pending_r   [CONNECTIONS];
 
-  // SEGMENT STEP
-  // Every rule reads the connection's fields as they stood before this cycle. The differences
-  // are formed in parallel from the selected fields, so each rule is a sign or zero test.
-  logic        [   CONN_BITS-1:0] segment_conn;
-  logic        [       SEQ_W-1:0] una;
-  logic        [       SEQ_W-1:0] nxt;
-  logic        [       SEQ_W-1:0] rcv;
-  logic        [       SEQ_W-1:0] wl1;
-  logic        [       SEQ_W-1:0] wl2;
-  logic        [     SCALE_W-1:0] scale;
-  logic                           segment_established;
+  typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
-  assign segment_conn = CONN_BITS'(i_summary.conn);
-  assign una = snd_una_r[segment_conn];
-  assign nxt = snd_nxt_r[segment_conn];
-  assign rcv = rcv_nxt_r[segment_conn];
-  assign wl1 = snd_wl1_r[segment_conn];
-  assign wl2 = snd_wl2_r[segment_conn];
-  assign scale = scale_r[segment_conn];
-  assign segment_established = state_r[segment_conn] == CONN_ESTABLISHED;
+  logic advance;  // ACK of the segment in its second cycle advances snd_una
+  logic window_update;
+
+  // SEGMENT, FIRST CYCLE
+  // The delivery decision needs rcv_nxt and snd_nxt only, so just those two are selected in
+  // the summary cycle, through a one-hot AND-OR from the decoded connection. Every rule reads
+  // the fields as they stood in the summary cycle.
+  conn_mask_t segment_select;
+  logic [SEQ_W-1:0] rcv;
+  logic [SEQ_W-1:0] nxt;
+  logic segment_established;
+
+  assign segment_select = CONNECTIONS'(1) << CONN_BITS'(i_summary.conn);
+
+  always_comb begin
+    rcv = '0;
+    nxt = '0;
+    segment_established = 1'b0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      rcv |= segment_select[conn] ? rcv_nxt_r[conn] : '0;
+      nxt |= segment_select[conn] ? snd_nxt_r[conn] : '0;
+      segment_established |= segment_select[conn] && state_r[conn] == CONN_ESTABLISHED;
+    end
+  end
 
   seq_diff_t ack_past_nxt;
-  seq_diff_t ack_past_una;
-  seq_diff_t seq_past_wl1;
-  seq_diff_t ack_past_wl2;
   seq_diff_t seq_past_rcv;
   seq_diff_t end_past_rcv;
   logic [PAYLOAD_LENGTH_W-1:0] skip_bytes;
-  logic [SEQ_W-1:0] segment_end;
-  logic [SEQ_W-1:0] window_scaled;
 
   always_comb begin
-    ack_past_nxt  = i_summary.ack - nxt;
-    ack_past_una  = i_summary.ack - una;
-    seq_past_wl1  = i_summary.seq - wl1;
-    ack_past_wl2  = i_summary.ack - wl2;
-    seq_past_rcv  = i_summary.seq - rcv;
-    end_past_rcv  = i_summary.seq + SEQ_W'(i_summary.payload_length) - rcv;
-    skip_bytes    = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
-    segment_end   = i_summary.seq + SEQ_W'(i_summary.payload_length);
-    window_scaled = SEQ_W'(i_summary.window) << scale;
+    ack_past_nxt = i_summary.ack - nxt;
+    seq_past_rcv = i_summary.seq - rcv;
+    end_past_rcv = i_summary.seq + SEQ_W'(i_summary.payload_length) - rcv;
+    skip_bytes   = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
   end
 
-  // ACK and window
   logic segment_good;
   logic has_ack;
   logic ack_above;
-  logic advance;
-  logic window_update;
-
-  assign segment_good = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok
-      && !i_summary.flags[TCP_SYN] && !i_summary.flags[TCP_RST] && segment_established;
-  assign has_ack = i_summary.flags[TCP_ACK];
-  assign ack_above = has_ack && ack_past_nxt > 0;
-  assign advance = segment_good && has_ack && !ack_above && ack_past_una > 0;
-  assign window_update = segment_good && has_ack && !ack_above && ack_past_una >= 0
-      && (seq_past_wl1 > 0 || (i_summary.seq == wl1 && ack_past_wl2 >= 0));
-
-  // Data
   logic data_step;
   logic has_data;
   logic room_drop;
@@ -116,6 +99,11 @@ module prg_oe_conn
   logic old_segment;
   logic out_of_order;
   logic set_pending;
+
+  assign segment_good = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok
+      && !i_summary.flags[TCP_SYN] && !i_summary.flags[TCP_RST] && segment_established;
+  assign has_ack = i_summary.flags[TCP_ACK];
+  assign ack_above = has_ack && ack_past_nxt > 0;
 
   assign data_step = segment_good && !ack_above;
   assign has_data = i_summary.payload_length != '0;
@@ -129,21 +117,17 @@ module prg_oe_conn
   assign out_of_order = data_step && has_data && !room_drop && !in_order && !starts_before;
   assign set_pending = segment_good && (ack_above || has_data || !in_order);
 
-  // DECISION, RELEASE AND EVENTS
+  // DECISION AND DATA EVENTS
   logic decision_valid_r;
   rx_decision_t decision_r;
-  logic release_valid_r;
-  ack_release_t release_r;
   conn_events_t events_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decision_valid_r <= 1'b0;
-      release_valid_r  <= 1'b0;
       events_r         <= '0;
     end else begin
       decision_valid_r      <= i_summary_valid && i_summary.stored;
-      release_valid_r       <= advance;
       events_r.delivered    <= deliver;
       events_r.trimmed      <= trimmed;
       events_r.out_of_order <= out_of_order;
@@ -158,22 +142,124 @@ module prg_oe_conn
       decision_r.conn    <= i_summary.conn;
       decision_r.skip    <= trimmed ? skip_bytes : '0;
       decision_r.bytes   <= trimmed ? PAYLOAD_LENGTH_W'(end_past_rcv) : i_summary.payload_length;
-      release_r.conn     <= i_summary.conn;
-      release_r.bytes    <= ACKED_W'(ack_past_una);
     end
   end
 
   assign o_decision_valid = decision_valid_r;
   assign o_decision       = decision_r;
-  assign o_release_valid  = release_valid_r;
-  assign o_release        = release_r;
   assign o_events         = events_r;
 
+  // SEGMENT, SECOND CYCLE
+  // The ACK and window step and every table write of the segment happen in the next cycle,
+  // from registered copies. A summary comes at most every other cycle, so the next one reads
+  // the written fields, and no other event writes snd_una, snd_wnd, SND.WL1, SND.WL2 or
+  // rcv_nxt.
+  logic late_valid_r;  // good segment, effects this cycle
+  conn_mask_t late_select_r;
+  logic late_ack_r;  // ACK set and not above snd_nxt
+  logic late_deliver_r;
+  logic late_pending_r;
+  logic [SEQ_W-1:0] late_seq_r;
+  logic [SEQ_W-1:0] late_ack_number_r;
+  logic [WINDOW_W-1:0] late_window_r;
+  logic [PAYLOAD_LENGTH_W-1:0] late_length_r;
+  logic [CONN_W-1:0] late_conn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else begin
+      late_valid_r <= segment_good;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (segment_good) begin
+      late_select_r     <= segment_select;
+      late_ack_r        <= has_ack && !ack_above;
+      late_deliver_r    <= deliver;
+      late_pending_r    <= set_pending;
+      late_seq_r        <= i_summary.seq;
+      late_ack_number_r <= i_summary.ack;
+      late_window_r     <= i_summary.window;
+      late_length_r     <= i_summary.payload_length;
+      late_conn_r       <= i_summary.conn;
+    end
+  end
+
+  logic [  SEQ_W-1:0] una;
+  logic [  SEQ_W-1:0] wl1;
+  logic [  SEQ_W-1:0] wl2;
+  logic [SCALE_W-1:0] scale;
+
+  always_comb begin
+    una   = '0;
+    wl1   = '0;
+    wl2   = '0;
+    scale = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      una |= late_select_r[conn] ? snd_una_r[conn] : '0;
+      wl1 |= late_select_r[conn] ? snd_wl1_r[conn] : '0;
+      wl2 |= late_select_r[conn] ? snd_wl2_r[conn] : '0;
+      scale |= late_select_r[conn] ? scale_r[conn] : '0;
+    end
+  end
+
+  seq_diff_t ack_past_una;
+  seq_diff_t seq_past_wl1;
+  seq_diff_t ack_past_wl2;
+  logic [SEQ_W-1:0] segment_end;
+  logic [SEQ_W-1:0] window_scaled;
+
+  always_comb begin
+    ack_past_una  = late_ack_number_r - una;
+    seq_past_wl1  = late_seq_r - wl1;
+    ack_past_wl2  = late_ack_number_r - wl2;
+    segment_end   = late_seq_r + SEQ_W'(late_length_r);
+    window_scaled = SEQ_W'(late_window_r) << scale;
+  end
+
+  assign advance = late_valid_r && late_ack_r && ack_past_una > 0;
+  assign window_update = late_valid_r && late_ack_r && ack_past_una >= 0
+      && (seq_past_wl1 > 0 || (late_seq_r == wl1 && ack_past_wl2 >= 0));
+
+  // RELEASE
+  logic release_valid_r;
+  ack_release_t release_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_valid_r <= 1'b0;
+    end else begin
+      release_valid_r <= advance;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      release_r.conn  <= late_conn_r;
+      release_r.bytes <= ACKED_W'(ack_past_una);
+    end
+  end
+
+  assign o_release_valid = release_valid_r;
+  assign o_release       = release_r;
+
   // GOOD FRAME END
-  // One frame ends per cycle, so snd_nxt has one shared adder.
+  // One frame ends per cycle, so snd_nxt has one shared adder behind a one-hot select.
+  conn_mask_t done_select;
+  logic [SEQ_W-1:0] done_base;
   logic [SEQ_W-1:0] done_nxt;
 
-  assign done_nxt = snd_nxt_r[CONN_BITS'(i_frame_done.conn)] + SEQ_W'(i_frame_done.length);
+  assign done_select = CONNECTIONS'(1) << CONN_BITS'(i_frame_done.conn);
+
+  always_comb begin
+    done_base = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      done_base |= done_select[conn] ? snd_nxt_r[conn] : '0;
+    end
+    done_nxt = done_base + SEQ_W'(i_frame_done.length);
+  end
 
   // CONNECTIONS
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
@@ -190,7 +276,7 @@ module prg_oe_conn
 
     assign established = state_r[conn] == CONN_ESTABLISHED;
     assign open_command = i_open_valid && i_open.conn == CONN_W'(conn);
-    assign summary_here = segment_conn == CONN_BITS'(conn);
+    assign summary_here = late_valid_r && late_select_r[conn];
     assign grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
         && i_grant_event.conn == CONN_W'(conn) && established;
     assign rollback_here = i_rollback_valid && i_rollback.conn == CONN_W'(conn) && established;
@@ -230,7 +316,7 @@ module prg_oe_conn
         state_r[conn]      <= CONN_ESTABLISHED;
         generation_r[conn] <= generation_r[conn] + 1'b1;
         pending_r[conn]    <= 1'b0;
-      end else if (summary_here && set_pending) begin
+      end else if (summary_here && late_pending_r) begin
         pending_r[conn] <= 1'b1;
       end else if (clear_pending) begin
         pending_r[conn] <= 1'b0;
@@ -253,14 +339,14 @@ module prg_oe_conn
           snd_nxt_r[conn] <= done_nxt;
         end
         if (summary_here && advance) begin
-          snd_una_r[conn] <= i_summary.ack;
+          snd_una_r[conn] <= late_ack_number_r;
         end
         if (summary_here && window_update) begin
           snd_wnd_r[conn] <= window_scaled;
-          snd_wl1_r[conn] <= i_summary.seq;
-          snd_wl2_r[conn] <= i_summary.ack;
+          snd_wl1_r[conn] <= late_seq_r;
+          snd_wl2_r[conn] <= late_ack_number_r;
         end
-        if (summary_here && deliver) begin
+        if (summary_here && late_deliver_r) begin
           rcv_nxt_r[conn] <= segment_end;
         end
       end
@@ -311,9 +397,8 @@ module prg_oe_conn
       i_summary_valid && i_summary.stored
   ));
 
-  release_within_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance |-> ack_past_una <= seq_diff_t'(nxt - una));
+  summary_every_other_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_summary_valid |=> !i_summary_valid);
 
   connections_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -161,6 +161,15 @@ module prg_oe_connsched_tb
     bit     dropped;
   } frame_t;
 
+  typedef struct {
+    bit           valid;
+    int           conn;
+    conn_model_t  fields;
+    bit           pending;
+    bit           release_valid;
+    ack_release_t release_value;
+  } segment_effect_t;
+
   message_t messages[MAX_MESSAGES];
   int message_count;
   int order[CONNECTIONS][$];  // unfinished messages, oldest first
@@ -199,6 +208,7 @@ module prg_oe_connsched_tb
   bit expect_rollback;
   rollback_t expected_rollback;
   bit expect_late;
+  segment_effect_t arriving;  // effects of the summary of the previous cycle
 
   longint done_at[CONNECTIONS];  // last frame end of each connection
   bit done_good[CONNECTIONS];
@@ -363,6 +373,7 @@ module prg_oe_connsched_tb
   task automatic apply_events();
     conn_model_t old_model[CONNECTIONS] = model;
     verdict_state_e old_table[VERDICTS] = table_state;
+    segment_effect_t landing = arriving;
 
     expect_decision = 1'b0;
     expect_release = 1'b0;
@@ -467,8 +478,10 @@ module prg_oe_connsched_tb
     end
     if (frame_done_valid) void'(frames.pop_front());
 
-    // Segment: ACK and window, then data
+    // Segment: decision now, writes in the next cycle, after any pending ACK clear
+    arriving = '{default: 0};
     if (summary_valid) apply_summary(old_model[int'(summary.conn)]);
+    land_segment(landing);
 
     // Verdicts arrive, and entries whose verdict is known and whose message is done are freed
     for (int index = 0; index < VERDICTS; index++) begin
@@ -503,6 +516,8 @@ module prg_oe_connsched_tb
     end
   endtask
 
+  // The delivery decision and the data counts follow the summary by one cycle; the table
+  // writes, the release and the ACK count by two.
   task automatic apply_summary(conn_model_t old);
     int conn = int'(summary.conn);
     bit good = summary.checksum_ok && summary.fcs_ok && !summary.flags[TCP_SYN]
@@ -519,18 +534,21 @@ module prg_oe_connsched_tb
     expected_decision.conn = summary.conn;
     expected_decision.bytes = summary.payload_length;
     if (!good) return;
+    arriving = '{default: 0};
+    arriving.valid = 1'b1;
+    arriving.conn = conn;
+    arriving.fields = old;
 
     // ACK and window
     if (ack_above) begin
-      model[conn].pending = 1'b1;
+      arriving.pending = 1'b1;
       return;
     end
     if (has_ack && diff(summary.ack, old.una) > 0) begin
-      model[conn].una = summary.ack;
-      expect_release = 1'b1;
-      expected_release.conn = summary.conn;
-      expected_release.bytes = ACKED_W'(summary.ack - old.una);
-      expected_conn_events.acked = 1'b1;
+      arriving.fields.una = summary.ack;
+      arriving.release_valid = 1'b1;
+      arriving.release_value.conn = summary.conn;
+      arriving.release_value.bytes = ACKED_W'(summary.ack - old.una);
       count_acks_advanced++;
       if (old.una > summary.ack) count_wraps++;
     end
@@ -541,18 +559,18 @@ module prg_oe_connsched_tb
         ) > 0 || (summary.seq == old.wl1 && diff(
             summary.ack, old.wl2
         ) >= 0))) begin
-      model[conn].wnd = 32'(summary.window) << old.scale;
-      model[conn].wl1 = summary.seq;
-      model[conn].wl2 = summary.ack;
+      arriving.fields.wnd = 32'(summary.window) << old.scale;
+      arriving.fields.wl1 = summary.seq;
+      arriving.fields.wl2 = summary.ack;
       count_window_updates++;
     end
 
     // Data
     if (payload == 0) begin
-      if (start != 0) model[conn].pending = 1'b1;
+      if (start != 0) arriving.pending = 1'b1;
       return;
     end
-    model[conn].pending = 1'b1;
+    arriving.pending = 1'b1;
     if (!summary.stored) return;
     if (start == 0) begin
       deliver = 1'b1;
@@ -570,11 +588,28 @@ module prg_oe_connsched_tb
       count_out_of_order++;
     end
     if (deliver) begin
-      model[conn].rcv = summary.seq + 32'(payload);
+      arriving.fields.rcv = summary.seq + 32'(payload);
       expected_decision.deliver = 1'b1;
       expected_conn_events.delivered = 1'b1;
       expected_conn_events.trimmed = trimmed;
       count_deliver++;
+    end
+  endtask
+
+  // Writes of the segment whose second cycle was the previous one
+  task automatic land_segment(segment_effect_t effect);
+    int conn = effect.conn;
+    if (!effect.valid) return;
+    model[conn].una = effect.fields.una;
+    model[conn].wnd = effect.fields.wnd;
+    model[conn].wl1 = effect.fields.wl1;
+    model[conn].wl2 = effect.fields.wl2;
+    model[conn].rcv = effect.fields.rcv;
+    if (effect.pending) model[conn].pending = 1'b1;
+    if (effect.release_valid) begin
+      expect_release = 1'b1;
+      expected_release = effect.release_value;
+      expected_conn_events.acked = 1'b1;
     end
   endtask
 
@@ -1216,12 +1251,18 @@ module prg_oe_connsched_tb
   task automatic drain(int limit = 4000);
     int cycles = 0;
     bit busy = 1'b1;
+    string what;
     while (busy && cycles < limit) begin
       int conn = (cycles / 4) % CONNECTIONS;
-      busy = frames.size() != 0 || grant_valid || in_progress_end >= now;
+      what = "";
+      if (frames.size() != 0) what = {what, " frames"};
+      if (grant_valid) what = {what, " grant"};
+      if (in_progress_end >= now) what = {what, " message arriving"};
       for (int index = 0; index < CONNECTIONS; index++) begin
-        busy |= order[index].size() != 0 || model[index].pending;
+        if (order[index].size() != 0) what = {what, $sformatf(" messages of %0d", index)};
+        if (model[index].pending) what = {what, $sformatf(" pending ACK of %0d", index)};
       end
+      busy = what != "";
       if (cycles % 4 == 0 && !summary_before && !summary_valid && model[conn].established
           && order[conn].size() != 0) begin
         send_summary(conn, model[conn].wl1, model[conn].nxt, 8192 >> model[conn].scale, FLAGS_ACK,
@@ -1230,7 +1271,7 @@ module prg_oe_connsched_tb
       step();
       cycles++;
     end
-    if (busy) fail("traffic did not drain");
+    if (busy) fail({"traffic did not drain:", what});
   endtask
 
   task automatic reset_all();
@@ -1286,6 +1327,7 @@ module prg_oe_connsched_tb
     seen_grant = 1'b0;
     seen_discard = 1'b0;
     seen_rollback = 1'b0;
+    arriving = '{default: 0};
     grant_valid_before = 1'b0;
     grant_ready_before = 1'b0;
     can_load_before = 1'b1;
@@ -1513,15 +1555,23 @@ module prg_oe_connsched_tb
     expect_equal("pending ACK after an aborted frame", model[4%CONNECTIONS].pending, 1);
     drain();
 
-    // A segment in the cycle of a good frame end wins over the clear
-    kept_before = count_pending_kept;
-    send_summary(1, model[1].rcv, model[1].nxt, 1000, FLAGS_ACK, 1, 1'b1, 1'b1, 1'b1);
-    wait_grant(1, FRAME_ACK, 20, at);
-    while (!(frames.size() != 0 && frames[0].decided && frames[0].last_at == now - 1)) step();
-    send_summary(1, model[1].rcv, model[1].nxt, 1000, FLAGS_ACK, 1, 1'b1, 1'b1, 1'b1);
-    steps(2);
-    expect_equal("pending ACK after a segment in the frame end cycle", model[1].pending, 1);
-    drain();
+    // A segment whose writes meet a good frame end wins over the clear, and so does one in the
+    // cycle of the frame end
+    ideal_mac = 1'b1;
+    for (int lead = 0; lead < 2; lead++) begin
+      int cycles = 0;
+      send_summary(1, model[1].rcv, model[1].nxt, 1000, FLAGS_ACK, 1, 1'b1, 1'b1, 1'b1);
+      wait_grant(1, FRAME_ACK, 20, at);
+      while (!(frames.size() != 0 && frames[0].offer_at == now - 1 + lead) && cycles < 40) begin
+        step();
+        cycles++;
+      end
+      send_summary(1, model[1].rcv, model[1].nxt, 1000, FLAGS_ACK, 1, 1'b1, 1'b1, 1'b1);
+      steps(3);
+      expect_equal("pending ACK after a segment at a frame end", model[1].pending, 1);
+      drain();
+    end
+    ideal_mac = 1'b0;
   endtask
 
   // A connection with an unresolved frame is not granted, pure ACKs included; others are.
@@ -1761,20 +1811,20 @@ module prg_oe_connsched_tb
       if (cycle % 2500 == 0) begin
         case ((cycle / 2500) % 4)
           0:
-          {p_message, p_summary, p_ready, p_stall, p_host, head_delay} = {
-            32'd6, 32'd8, 32'd95, 32'd10, 32'd0, 32'd0
+          {p_message, p_summary, p_ready, p_stall, p_host, head_delay, p_drop} = {
+            32'd6, 32'd8, 32'd95, 32'd10, 32'd0, 32'd0, 32'd20
           };
           1:
-          {p_message, p_summary, p_ready, p_stall, p_host, head_delay} = {
-            32'd60, 32'd5, 32'd95, 32'd5, 32'd2, 32'd0
+          {p_message, p_summary, p_ready, p_stall, p_host, head_delay, p_drop} = {
+            32'd60, 32'd5, 32'd95, 32'd5, 32'd2, 32'd0, 32'd5
           };
           2:
-          {p_message, p_summary, p_ready, p_stall, p_host, head_delay} = {
-            32'd20, 32'd40, 32'd30, 32'd40, 32'd2, 32'd2
+          {p_message, p_summary, p_ready, p_stall, p_host, head_delay, p_drop} = {
+            32'd20, 32'd40, 32'd30, 32'd40, 32'd2, 32'd2, 32'd5
           };
           default:
-          {p_message, p_summary, p_ready, p_stall, p_host, head_delay} = {
-            32'd15, 32'd20, 32'd60, 32'd20, 32'd1, 32'd1
+          {p_message, p_summary, p_ready, p_stall, p_host, head_delay, p_drop} = {
+            32'd15, 32'd20, 32'd60, 32'd20, 32'd1, 32'd1, 32'd5
           };
         endcase
       end
