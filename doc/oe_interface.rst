@@ -450,13 +450,19 @@ a message frame advances snd_nxt by L. A message frame that ends with the
 abort mark moves snd_gnt back by L, and changes nothing else, except when the
 abort is the result of a drop, in which case snd_gnt moved back already when
 the drop was known. A pure ACK carries snd_gnt as its sequence number. The
-invariants snd_una ≤ snd_nxt ≤ snd_gnt ≤ snd_una + snd_wnd hold in modulo
-2^32 order at every cycle boundary, apart from a window that the peer shrinks
-below bytes already sent.
+invariants snd_una ≤ snd_nxt ≤ snd_gnt hold in modulo 2^32 order at every
+cycle boundary. The window bound holds at every grant: a message frame is
+granted only if snd_gnt + L - snd_una ≤ snd_wnd in that cycle. It need not
+hold later, because the peer may shrink its window, and because two
+window-only ACKs with the same SEG.SEQ and SEG.ACK that arrive reordered both
+pass the update test, so the older, smaller window is taken last.
 
 At most one unresolved frame per connection exists. A frame is unresolved
-from its grant until its end if it is speculative, and until the message's
-last beat if it was granted before that beat arrived. While a connection has
+from its grant until the cycle after its end has been applied to the
+sequence fields if it is speculative, and until the message's end has been
+applied if it was granted before that beat arrived. Releasing the connection
+any earlier lets a pure ACK be granted with the sequence number of an aborted
+frame. While a connection has
 an unresolved frame, no other frame of that connection is granted, pure ACKs
 included. This keeps every later sequence number right when the frame's
 message turns out cancelled, late or dropped.
@@ -563,7 +569,14 @@ snd_una becomes SEG.ACK, and the send buffer releases the messages that are
 now wholly acknowledged. If SEG.ACK is above snd_nxt the segment is ignored
 except that the pending ACK is set. If snd_una ≤ SEG.ACK ≤ snd_nxt the window
 is updated as RFC 9293 section 3.10.7.4 describes, with SND.WL1 and SND.WL2:
-snd_wnd becomes SEG.WND shifted left by the connection's peer scale.
+snd_wnd becomes SEG.WND shifted left by the connection's peer scale. The
+window is also taken from every segment whose ACK advances snd_una, whatever
+SND.WL1 says, and SND.WL1 and SND.WL2 are then set from it. Without this, a
+segment reordered ahead of an older one can leave SND.WL1 past the older
+segment, and the older segment's ACK then advances snd_una while its smaller
+window is ignored, so a message could be sent past the peer's right edge.
+The ACK and window of out-of-order and wholly old segments are processed
+like those of any other good segment.
 
 Data. With P payload bytes and rcv_nxt = R:
 
@@ -624,6 +637,10 @@ Where requests meet
        non-speculative frame and a grant of the next message meet freely
    * - a frame end of c and an ACK of c
      - both take effect
+   * - a good frame end of c that would clear the pending ACK, and a segment
+       of c that sets it
+     - the pending ACK stays set, because the frame carried the older
+       rcv_nxt
    * - OPEN of c and a message for c
      - a first beat is checked against the state before the OPEN
    * - OPEN of c while c is not closed
