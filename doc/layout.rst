@@ -618,3 +618,172 @@ module header, with a check that stops elaboration on any value other than
 the small build's. The run fails on a missing netlist, a port that the
 netlist and prg_top's instance do not share, a file with more than one module
 and any port-width warning.
+
+Order-entry engine synthesis
+----------------------------
+
+We synthesize the order-entry engine (``prg_oe_top``) whole at its default
+size, 8 connections with a 4,096-byte send buffer each, with
+``make synth-oe``. It runs the flow from the gate's configuration, in which
+``PRG_UNIT=prg_oe_top`` selects the engine's file list (rtl/prg_oe.f), its two
+parameters and its own constraint file (syn/constraints_oe.sdc). As for the
+gate, ``PRG_ASAP7_MACROS`` maps every RAM wrapper of more than 4,096 bits to
+ASAP7 macros. syn/sta_oe.tcl times the netlist at the slow corner after the
+pre-placement buffering, with an ideal clock and no wires, and reports the
+worst path of each path class. The target fails when setup slack is negative
+or when a class matches no path. The engine has not been placed or routed.
+
+Constraints
+~~~~~~~~~~~
+
+The engine's ports get the gate's budgets, with two exceptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Budget
+     - Reason
+   * - every data input
+     - 1,100 ps input delay, 50 ps minimum
+     - launched from the neighbour's flops, as at the gate's ports
+   * - ``i_mac_tx_tready``, ``i_app_tready``, ``i_host_rx_tready``
+     - 800 ps input delay
+     - the MAC's tready enables the output register and the frame builder's
+       beat counter, slot pointers and payload queue, and the other two pop
+       the receive output queues, so these trees keep about 1.9 ns
+   * - ``i_rst_n``
+     - 500 ps input delay
+     - straight from the reset synchronizer, and reaches every control flop
+   * - every output
+     - 1,100 ps output delay, -20 ps minimum, 4 fF load
+     - captured in a flop behind 1,100 ps of the receiver's logic
+   * - ``o_mac_tx_tuser``
+     - 1,777 ps output delay
+     - the abort mark is one AND-OR level behind the verdict table, so the
+       engine promises it 1,000 ps after the edge and the MAC keeps the rest
+       of the cycle to corrupt the FCS
+
+The MAC receive input has no ready, so the engine cannot hold a beat back.
+Each beat goes into the parse's input register behind nothing more than the
+beat counter, and the data inputs' budget applies.
+
+Figures
+~~~~~~~
+
+``make synth-oe`` meets timing with a TNS of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells after synthesis
+     - 101,468 (27,867 um2)
+   * - Flops
+     - 13,458
+   * - Macros
+     - 52 fakeregfile_128x64
+   * - Setup WNS, slow corner
+     - +392.0 ps (``o_mac_tx_tuser``)
+   * - Hold WNS, fast corner
+     - +7.2 ps (write data of the host transmit buffer from
+       ``i_host_tx_tdata``)
+
+The pre-placement repair adds 12,895 buffers, which the cell count leaves
+out. Every array of more than 4,096 bits is a macro:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Macros
+   * - send-buffer payload (prg_oe_txbuf)
+     - 2,048 x 128
+     - 32
+   * - message descriptors (prg_oe_txbuf)
+     - 512 x 58
+     - 4
+   * - message lengths (prg_oe_txbuf)
+     - 512 x 9
+     - 4
+   * - app receive FIFO (prg_oe_rxparse)
+     - 256 x 134
+     - 6
+   * - host receive FIFO (prg_oe_rxparse)
+     - 128 x 145
+     - 3
+   * - host transmit buffer (prg_oe_txframe_host)
+     - 128 x 144
+     - 3
+
+The largest arrays left in flops are the connection setup registers of
+prg_oe_csr (1,024 bits) and the decision queue of prg_oe_rxout (896 bits).
+
+Worst paths
+~~~~~~~~~~~
+
+Slack is at the slow corner, from ``make synth-oe``. The abort mark is timed
+against its own 1,000 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path class
+     - Slack (ps)
+     - Worst path
+   * - checksum fold into beat 3
+     - +1,736.4
+     - header sum of checksum stage C through the end-around add into the
+       frame slot's TCP checksum
+   * - four-tuple match
+     - +1,998.8
+     - parse beat counter to the source address hits of the IP beat
+   * - abort-mark multiplexer
+     - +392.0
+     - verdict table entry through the select to ``o_mac_tx_tuser``
+   * - grant capture
+     - +1,454.8
+     - payload sum of the message end event into a frame slot
+   * - window check and arbitration
+     - +1,354.0
+     - snd_gnt through the window room into the scheduler's room register
+   * - message input to send-buffer push
+     - +529.1
+     - ``i_msg_tuser`` through the first-beat checks into a head register
+   * - input ports to registers
+     - +449.6
+     - ``i_msg_tuser`` through the last-beat byte mask and the carry-save rows
+       into the payload sum of the end event
+   * - registers to outputs
+     - +392.0
+     - the abort mark, as above
+   * - into RAM macros
+     - +886.8
+     - ``i_msg_tuser`` to the write address of the length RAM
+   * - out of RAM macros
+     - +1,688.6
+     - descriptor RAM read into a head's due flag
+   * - reset
+     - +702.4
+     - ``i_rst_n`` to ``o_host_tx_tready``
+   * - register to register
+     - +1,300.6
+     - into rcv_nxt of the connection table
+
+The first run of ``make synth-oe`` had +113.4 ps from ``i_msg_tuser`` into
+the running payload sum of prg_oe_txin, and 10 endpoints of the sum under
+150 ps. The length field sets the byte mask of a one-beat message, and the
+masked beat then passed four carry-save rows and a 16-bit end-around add
+before its register. The sum now stays a carry-save pair from beat to beat,
+and the add follows the end register, in front of its readers (the
+descriptor write, the head register, the grant and the frame slot). The end
+event still follows the last beat by one cycle, so no port sees a change.
+The input path now has +449.6 ps, and the grant capture class, whose worst
+path starts at the end register, keeps +1,454.8 ps.
+
+These figures have no wires and no clock tree, and hold is not repaired at
+this step. Apart from the abort mark, the tightest paths are the two that
+start at ``i_msg_tuser`` (the payload sum and the push into the send
+buffer).
