@@ -45,6 +45,7 @@ PLAN = [
     ("test_registers", ("small", "default", "wide"), 600, None),
     ("test_reset", ("small", "default", "large"), 600, None),
     ("test_review", ALL, 900, None),
+    ("test_meets", ("small", "default"), 600, None),
     ("test_targets", ("default",), 600, None),
 ]
 

@@ -495,6 +495,7 @@ class VerdictDriver:
         self.policy = self.default_policy
         self.rng = random.Random(5)
         self.decided = {}
+        self.hold = False  # while set, a test drives the verdict port itself
 
     def default_policy(self, index):
         latency = self.env.model.verdict_latency
@@ -515,6 +516,8 @@ class VerdictDriver:
             if model.in_reset:
                 self.decided.clear()
                 d.i_verdict_valid.value = 0
+                continue
+            if self.hold:
                 continue
             index = model.verdicts_in
             valid = 0
