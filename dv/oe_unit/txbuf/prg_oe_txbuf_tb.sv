@@ -1017,6 +1017,25 @@ module prg_oe_txbuf_tb
     steps(RELEASE_LAG + 4);
   endtask
 
+  // A message orphaned by an open ends in the cycle that the next message of its connection
+  // starts. Both have descriptor 0, so the orphan's end must leave the new head incomplete.
+  task automatic test_orphan_end_meets_start();
+    int conn = 0;
+    $display("test orphan end meets start");
+    open_connection(conn);
+    step();
+    begin_message(conn, 64, 1'b0, 1, 1'b1, 4, 4);
+    steps(2);
+    open_connection(conn);
+    steps(2);
+    begin_message(conn, 80, 1'b0, 1, 1'b1, 5, 5);
+    step();
+    if (!head[conn].valid || head[conn].complete) fail("orphan end completed the new head");
+    finish_message();
+    step();
+    if (!head[conn].complete) fail("head not complete after its own end");
+  endtask
+
   // Random traffic over every connection with the checks running every cycle.
   task automatic test_random(int cycles);
     $display("test random, %0d cycles", cycles);
@@ -1078,6 +1097,7 @@ module prg_oe_txbuf_tb
     test_release_rate();
     test_wrap();
     test_open();
+    test_orphan_end_meets_start();
     drain();
     test_sticky_due();
     test_random(int'(cycles));
