@@ -1096,7 +1096,8 @@ class EngineModel:
         if seq_diff(ack, conn.snd_nxt) > 0:
             self.notify("ack_above", (conn.index, ack))
             return False
-        if seq_diff(ack, conn.snd_una) > 0:
+        advanced = seq_diff(ack, conn.snd_una) > 0
+        if advanced:
             conn.snd_una = ack
             self.count(Counter.ACKS)
             for m in list(conn.buffer):
@@ -1106,7 +1107,9 @@ class EngineModel:
                     m.release_cycle = visible
                     self.notify("acked", m)
         if seq_diff(ack, conn.snd_una) >= 0:
-            if seq_diff(conn.wl1, segment.seq) < 0 or conn.wl1 == segment.seq and seq_diff(conn.wl2, ack) <= 0:
+            # An ACK that advances snd_una takes its window whatever SND.WL1 says, so a reordered older
+            # segment cannot leave a window larger than the one the peer sent with that ACK.
+            if advanced or seq_diff(conn.wl1, segment.seq) < 0 or conn.wl1 == segment.seq and seq_diff(conn.wl2, ack) <= 0:
                 conn.snd_wnd = segment.window << conn.scale
                 conn.wl1 = segment.seq
                 conn.wl2 = ack

@@ -570,9 +570,12 @@ class ModelTest(unittest.TestCase):
         bench.receive(bench.peer_frame(0, RCV_START, SND_START + 40, window=10))
         self.assertEqual((conn.snd_una, conn.snd_wnd), ((SND_START + 40) & 0xFFFFFFFF, 40))
         self.assertEqual(m.counters[Counter.ACKS], 1)
+        # An older SEG.SEQ fails the SND.WL1 test, but the ACK advances snd_una and so sets the window.
         bench.receive(bench.peer_frame(0, RCV_START - 1, SND_START + 100, window=500))
         self.assertEqual(conn.snd_una, (SND_START + 100) & 0xFFFFFFFF)
-        self.assertEqual(conn.snd_wnd, 40)
+        self.assertEqual((conn.snd_wnd, conn.wl1), (2000, (RCV_START - 1) & 0xFFFFFFFF))
+        bench.receive(bench.peer_frame(0, RCV_START - 2, SND_START + 100, window=600))
+        self.assertEqual(conn.snd_wnd, 2000)
         bench.receive(bench.peer_frame(0, RCV_START, SND_START + 200, b"data", window=700))
         self.assertEqual(conn.snd_una, (SND_START + 100) & 0xFFFFFFFF)
         self.assertEqual(conn.rcv_nxt, RCV_START)

@@ -959,9 +959,11 @@ class Env:
                 if value != expected[reg]:
                     model.error(f"connection {c} {reg.name} reads {value:#010x}, model {expected[reg]:#010x}")
                     ok = False
-            una, nxt, gnt, wnd = (fields[r] for r in (ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.SND_WND))
-            if not ((nxt - una) & MASK32) <= ((gnt - una) & MASK32) <= wnd:
-                model.error(f"connection {c}: snd_una {una:#x}, snd_nxt {nxt:#x}, snd_gnt {gnt:#x}, snd_wnd {wnd:#x} out of order")
+            # The window bound holds only at a grant, which the model checks frame by frame, because reordered
+            # window-only ACKs can leave a smaller window behind bytes already sent.
+            una, nxt, gnt = (fields[r] for r in (ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT))
+            if not ((nxt - una) & MASK32) <= ((gnt - una) & MASK32):
+                model.error(f"connection {c}: snd_una {una:#x}, snd_nxt {nxt:#x}, snd_gnt {gnt:#x} out of order")
                 ok = False
         return ok
 

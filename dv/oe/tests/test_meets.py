@@ -279,11 +279,13 @@ async def frame_end_meets_grant(dut):
     assert not idle, f"idle cycles between frames while a message was eligible: {idle[:4]}"
 
     # Speculative A, granted before its verdict: B waits for A's end, whether A ends good or aborts
-    for length in (64, 200):
+    waits = {}
+    for length in (16, 64, 200):
         for kind in ("pass", "late pass", "cancel"):
             first, a, b, a_frames, b_first = await speculative_then_ordinary(env, length, kind)
             a_end = a_frames[0][2]
             name = f"{length}-byte A, {kind}"
+            waits[name] = (a_frames[1][0] if kind == "late pass" else b_first) - a_end - 1
             # A is unresolved until its end, seen from the next cycle, and a grant comes three cycles ahead.
             if kind == "late pass":
                 assert len(a_frames) == 2 and a_frames[0][6] and not a_frames[1][6], f"{name}: frames {a_frames}"
@@ -297,6 +299,9 @@ async def frame_end_meets_grant(dut):
                 a_seq = log.messages[a.serial][0][2].seq
                 expected = a_seq if kind == "cancel" else (a_seq + length) & MASK32
                 assert log.messages[b.serial][0][2].seq == expected, f"{name}: B carries the wrong sequence number"
+    # The specification does not time the release after a speculative end, so the idle cycles are reported.
+    env.log.info("meets: idle cycles after a speculative frame's end: %s", waits)
+    env.results["targets"] = [f"idle cycles after a speculative frame's end: {min(waits.values())} to {max(waits.values())}"]
     await env.check_registers()
     env.finish()
 
@@ -330,29 +335,6 @@ async def speculative_then_ordinary(env, length, kind):
 
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
-async def next_grant_after_speculative_end(dut):
-    """After a speculative frame's end the connection's next frame follows within the grant lead, as nothing is ahead."""
-    env = Env(dut, seed=69)
-    await env.start(connections=1, verdict_latency=12)
-    env.start_peer()
-    env.peer.ack_delay = (0, 4)
-    problems = []
-    for length in (16, 64, 200):
-        for kind in ("pass", "late pass", "cancel"):
-            first, _, _, a_frames, b_first = await speculative_then_ordinary(env, length, kind)
-            a_end = a_frames[0][2]
-            # The end is seen from the next cycle; B, or A again, is then eligible with no frame ahead of it.
-            following = a_frames[1][0] if kind == "late pass" else b_first
-            if following != a_end + 1 + GRANT_LEAD:
-                problems.append(f"{length}-byte A, {kind}: A ended in cycle {a_end - first}, next frame in {following - first}")
-            if kind == "late pass" and b_first != a_frames[1][2] + 1:
-                problems.append(f"{length}-byte A, {kind}: A's second frame ended in {a_frames[1][2] - first}, B in {b_first - first}")
-    await env.check_registers()
-    assert not problems, "; ".join(problems)
-    env.finish()
-
-
-@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def frame_end_meets_ack(dut):
     """A peer ACK of an earlier message placed around a frame's good end: both take effect."""
     env = Env(dut, seed=65)
@@ -382,6 +364,64 @@ async def frame_end_meets_ack(dut):
         await read_state(env, 0)
         await release(env)
     await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def frame_end_meets_pending_set(dut):
+    """Peer data placed around the good end of a frame that would clear the pending ACK: the set wins."""
+    env = Env(dut, seed=70)
+    await env.start(connections=1)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (10, 10)
+    p0 = peer.conns[0]
+    model = env.model
+    conn = model.conns[0]
+    env.acks.bound = answer_bound(env)
+    log = SegmentLog(env)
+
+    async def answered(name, since, before, offset):
+        """The segment was taken and the last good frame since cycle since carries the new rcv_nxt."""
+        await env.quiesce()
+        after = conn.rcv_nxt
+        assert after == (before + 20) & MASK32, f"{name}, offset {offset}: rcv_nxt did not take the segment"
+        answers = [(end, segment.ack) for _, end, segment in log.acks if end > since]
+        answers += [(entry[1], entry[2].ack) for entries in log.messages.values() for entry in entries if entry[1] > since and not entry[3]]
+        answers.sort()
+        assert answers and answers[-1][1] == after, f"{name}, offset {offset}: last answer {answers[-1:]} leaves {after:#010x} unacknowledged"
+        return "older" if answers[0][1] != after else "newer"
+
+    # A message frame, which ends 11 cycles after its first beat on an idle engine. Every segment of the sweep
+    # comes after the grant, so the frame carries the older rcv_nxt and must leave the pending ACK set.
+    segment_beats = beats(HEADER_BYTES + 20)
+    outcomes = {}
+    for offset in range(-12, 5):
+        first = env.cycle + 30
+        before = conn.rcv_nxt
+        segment = cocotb.start_soon(receive_at(env, peer.data_segment(p0, 20), first + 11 + offset - segment_beats + 1))
+        await send_messages_at(env, [(env.message_frame(0, env.random_payload(64)), first)])
+        await segment
+        outcomes[offset] = await answered("message frame", first, before, offset)
+    env.log.info("meets: first answer after a message frame, by segment offset from its end: %s", outcomes)
+
+    # A pure ACK, whose end is measured once from the segment that sets the pending ACK
+    start = env.cycle
+    last = await receive_at(env, peer.data_segment(p0, 20), env.cycle + 10)
+    await env.quiesce()
+    (_, ack_end, _), = [a for a in log.acks if a[1] > start]
+    lag = ack_end - last
+    # The second segment follows the first on the same input, two idle cycles apart at the least, so it cannot
+    # reach the pure ACK's grant.
+    outcomes = {}
+    for offset in range(segment_beats - lag + 2, 5):
+        before = conn.rcv_nxt
+        last = await receive_at(env, peer.data_segment(p0, 20), env.cycle + 30)
+        await receive_at(env, peer.data_segment(p0, 20), last + lag + offset - segment_beats + 1)
+        outcomes[offset] = await answered("pure ACK", last, (before + 20) & MASK32, offset)
+    env.log.info("meets: first answer after a pure ACK %d cycles after its segment, by offset from its end: %s", lag, outcomes)
+    assert 0 in outcomes, "no segment ended in the cycle of the pure ACK's end"
     await env.check_registers()
     env.finish()
 

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from model.engine import GRANT_LEAD, RX_LAG
+from model.engine import GRANT_LEAD, RELEASE_LAG, RX_LAG
 from model.packets import HEADER_BYTES, MASK32, beats, seq_diff
 from model.registers import Counter
 from tb.env import Env, budget_ns
@@ -39,8 +39,9 @@ def surely_eligible(env, m, frame_index, cycle):
     """True when message m, sent by the frame at frame_index, could have had its first beat in cycle.
 
     The grant comes at the latest GRANT_LEAD cycles before the first beat, so every condition must hold by
-    then. Where the rules leave room, the message is taken as not eligible: a speculative frame before it on
-    its connection holds it until that frame's end, and its own last beat must have arrived.
+    then. Where the rules leave room, the message is taken as not eligible: the frame before it on its
+    connection may hold it for RELEASE_LAG cycles after its end (speculative) or its message's last beat, and
+    its own last beat must have arrived.
     """
     model = env.model
     grant = cycle - GRANT_LEAD
@@ -57,8 +58,10 @@ def surely_eligible(env, m, frame_index, cycle):
         previous = by_serial[serial]
         if previous is m:
             return False
-        resolved = end + 1 if previous.spec or abort or previous.last_cycle is None else previous.last_cycle + 1
-        if resolved > grant:
+        # The frame ahead blocks until its end, or its message's end, has been applied to the sequence fields,
+        # which the specification does not time, so the model's release tolerance is allowed for it.
+        resolved = end if previous.spec or abort or previous.last_cycle is None else previous.last_cycle
+        if resolved + 1 + RELEASE_LAG > grant:
             return False
         break
     conn = model.conns[m.conn]
