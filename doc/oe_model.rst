@@ -184,7 +184,7 @@ models leave out:
 - In the message model, peer data and RST together with more than one
   message. With three messages and peer data the search passed 50 million
   states. Two messages with one peer byte and no RST were run once by hand
-  (4,604,450 states, no error, 360 s with one thread).
+  (10,380,293 states, no error, 540 s with one thread).
 - In the message model, overlap of two frames of one connection. The
   pipeline model covers it. A drop after the first beat is allowed for the
   first message only.
