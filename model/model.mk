@@ -1,13 +1,12 @@
 # PROTOCOL MODELS
-# make model runs the Murphi models of the order-entry engine with rumur. It is not part of CI.
-# Each run is one model at one size. The size is set by rewriting the constant lines of the
-# model into the build folder, so the committed model keeps its largest size.
 
 MODEL_BUILD = $(BUILD)/model
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS = --threads $(MODEL_THREADS) --value-type int32_t --deadlock-detection stuck
 
+# Each run is one model at one size, set by rewriting constant lines of the model into the
+# build folder, so the committed model keeps its largest constants.
 model_size = -e 's/^\(  $(1):\) *[0-9a-z]*;/\1 $(2);/'
 
 MODEL_RUNS := messages_transmit messages_receive pipeline_transmit pipeline_receive

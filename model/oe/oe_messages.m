@@ -1,5 +1,3 @@
--- Message model of one offloaded connection: engine, lossy network and peer
-
 -- SIZES
 const
   MSGS: 3;                     -- messages written by the strategy

@@ -1,5 +1,3 @@
--- Cycle model of the transmit and receive pipelines of one connection
-
 -- SIZES AND RULES
 const
   MSGS: 3;
