@@ -253,3 +253,107 @@ specification, then in the RTL and the model.
      - low
      - The table says a write with WSTRB 0xF.
      - test_registers.command_strobes_refused
+
+Order-entry TCP engine
+----------------------
+
+The engine's plan was reviewed in the same way before its RTL was written,
+by one reviewer who read only the requirements and the plan. The protocol
+models of the engine (see the order-entry protocol model notes) then found
+four more cases before the connection table and the scheduler were written,
+and three rules for events that meet in one cycle. Top-level tests of the
+engine are ``module.test`` in dv/oe/tests, its unit benches are in
+dv/oe_unit, and model runs are named as in ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Back-to-back 64-byte messages A and B on one connection: B is granted
+       at A's tail, before A's good end advances snd_nxt, so both frames
+       carry the same sequence number and the peer drops B. A pure ACK
+       granted then carries a stale number too.
+     - high
+     - A granted pointer beside snd_nxt, advanced at the grant and used for
+       the sequence numbers of new messages and pure ACKs and for the window
+       check, and moved back on an abort. Later frames of a connection wait
+       while its speculative frame is unresolved.
+     - test_review.e1_back_to_back_one_connection; pipeline_transmit
+   * - A peer segment sets the pending ACK and the connection's next frame is
+       a speculative order that is cancelled. Cleared at the grant, the ACK
+       is never sent. Cleared at any frame end, a second segment accepted
+       during the frame loses its ACK.
+     - high
+     - The pending ACK is cleared only at a good frame end whose carried
+       acknowledgement equals rcv_nxt at that moment.
+     - test_review.e2_cancelled_frames_with_peer_data; pipeline_receive
+       (fails with the clear at the grant or at any good end)
+   * - The engine's ACK is lost and the peer retransmits bytes wholly before
+       rcv_nxt. Nothing is delivered and nothing is sent, so the peer retries
+       to its limit.
+     - high
+     - Every good non-RST segment that is wholly old or fails acceptability
+       sets the pending ACK (RFC 9293, section 3.10.7.4), keepalives at
+       rcv_nxt - 1 included.
+     - test_review.e3_old_segments_answered
+   * - One receive FIFO in frame order: an ARP frame waits at its head while
+       the host stream is stalled, and exchange segments behind it are
+       dropped for room.
+     - medium
+     - Frames are classified over beats 0 to 2 into separate app and host
+       FIFOs. The ACK and window of a good segment dropped for room still
+       reach the connection.
+     - test_drops.host_stall_keeps_segments_flowing,
+       test_drops.receive_room_drops
+   * - The verdict passed through the verdict queue, the descriptor and the
+       frame builder, so with the gate's 12-cycle verdict every speculative
+       frame started in cycle 6 would end aborted.
+     - medium
+     - The verdict port is registered once and the abort mark is one
+       multiplexer from that register, selected by the frame's verdict index.
+       The deadline is VERDICT_LATENCY plus one, and the mark is latched at
+       the first offer of the last beat.
+     - test_review.e5_verdict_at_the_deadline, unit txframe abort_mark
+   * - A speculative message's verdict must stay bound to it through every
+       later event, so that a stale verdict never applies to another
+       message.
+     - medium
+     - Every speculative first beat takes the next verdict, also one whose
+       message is dropped, and descriptors carry the connection's
+       generation. Abort and reopen come with the connection lifecycle, in
+       the next version.
+     - test_review.verdict_binding (dropped speculative messages); abort and
+       reopen not yet testable
+   * - A window-only segment reordered ahead of an older one moves SND.WL1
+       past it. The older segment's ACK then advances snd_una, its smaller
+       window fails RFC 9293's update test, and the next message is sent past
+       the peer's right edge.
+     - high
+     - The window is also taken from every segment whose ACK advances
+       snd_una.
+     - messages_receive (fails with the RFC test alone); unit connsched
+       window tests
+   * - Verdict entries allocated by a counter: with one entry free but the
+       counter's entry still held, a new speculative message takes the held
+       entry, and a pass in time ends its frame aborted.
+     - high
+     - Entries are allocated from the free ones and the binding order is kept
+       in a queue of entry indices.
+     - pipeline_transmit (fails with the counter); test_drops.verdict_queue_full
+   * - A speculative frame ends aborted and its connection is released at the
+       last beat, before the rollback of snd_gnt is applied, so a pure ACK
+       is granted with the aborted frame's sequence number.
+     - high
+     - A frame blocks its connection's grants until the cycle after its end
+       has been applied.
+     - pipeline_transmit (fails with the early release)
+   * - A good frame end that would clear the pending ACK meets a segment that
+       sets it in one cycle, and the clear wins, so the segment is never
+       acknowledged.
+     - high
+     - The set wins over the clear.
+     - pipeline_receive (fails with the clear winning); unit connsched
