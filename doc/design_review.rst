@@ -336,7 +336,7 @@ dv/oe_unit, and model runs are named as in ``make model``.
      - The window is also taken from every segment whose ACK advances
        snd_una.
      - messages_receive (fails with the RFC test alone); unit connsched
-       window tests
+       ack_window
    * - Verdict entries allocated by a counter: with one entry free but the
        counter's entry still held, a new speculative message takes the held
        entry, and a pass in time ends its frame aborted.
@@ -357,3 +357,4 @@ dv/oe_unit, and model runs are named as in ``make model``.
      - high
      - The set wins over the clear.
      - pipeline_receive (fails with the clear winning); unit connsched
+       pending_ack
