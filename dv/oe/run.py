@@ -46,6 +46,7 @@ PLAN = [
     ("test_reset", ("small", "default", "large"), 600, None),
     ("test_review", ALL, 900, None),
     ("test_meets", ("small", "default"), 600, None),
+    ("test_protocol", ("small", "default"), 600, None),
     ("test_targets", ("default",), 600, None),
 ]
 
