@@ -128,7 +128,8 @@ def logs(folder):
 
 def how_killed(folder):
     text = logs(folder)
-    if "Assertion failed" in text:
+    # A bench's closing $fatal also reads "Assertion failed", but as %Fatal
+    if re.search(r"%Error: [^\n]*Assertion failed", text):
         return "assertion"
     if "SimTimeoutError" in text or "watchdog" in text:
         return "watchdog"
