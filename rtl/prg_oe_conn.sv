@@ -219,9 +219,12 @@ module prg_oe_conn
     window_scaled = SEQ_W'(late_window_r) << scale;
   end
 
+  // The window is also taken from every ACK that advances snd_una. With SND.WL1 and SND.WL2
+  // alone, a retransmitted older segment that acknowledges new bytes would leave a stale
+  // window, and a grant could pass the peer's right edge.
   assign advance = late_valid_r && late_ack_r && ack_past_una > 0;
   assign window_update = late_valid_r && late_ack_r && ack_past_una >= 0
-      && (seq_past_wl1 > 0 || (late_seq_r == wl1 && ack_past_wl2 >= 0));
+      && (ack_past_una > 0 || seq_past_wl1 > 0 || (late_seq_r == wl1 && ack_past_wl2 >= 0));
 
   // RELEASE
   logic release_valid_r;
@@ -371,7 +374,8 @@ module prg_oe_conn
     assign sent_span = snd_nxt_r[conn] - snd_una_r[conn];
     assign granted_span = snd_gnt_r[conn] - snd_una_r[conn];
 
-    // Granted bytes not yet acknowledged all sit in the send buffer.
+    // Granted bytes not yet acknowledged all sit in the send buffer. The table has no
+    // SEND_BUFFER parameter, so the largest send buffer bounds them.
     sequence_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         established |-> sent_span <= granted_span && granted_span <= SEQ_W'(MAX_SEND_BUFFER));

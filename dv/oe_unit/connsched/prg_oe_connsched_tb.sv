@@ -13,8 +13,7 @@ module prg_oe_connsched_tb
   localparam int DISCARD_BOUND = CONNECTIONS + 2;
   localparam int LONGEST_MESSAGE_FRAME = 20;
   localparam int LONGEST_HOST_FRAME = 95;
-  // The stated worst-case wait is 1,038 cycles for eight connections.
-  localparam longint WAIT_BOUND = LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (CONNECTIONS + 1)
+  localparam longint WAIT_BOUND = LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (CONNECTIONS - 1)
       + LONGEST_HOST_FRAME * CONNECTIONS + 3;
 
   // DUT PORTS
@@ -528,6 +527,7 @@ module prg_oe_connsched_tb
     longint start = diff(summary.seq, old.rcv);
     bit deliver = 1'b0;
     bit trimmed = 1'b0;
+    bit newer;
 
     expect_decision = summary.stored;
     expected_decision = '0;
@@ -552,13 +552,11 @@ module prg_oe_connsched_tb
       count_acks_advanced++;
       if (old.una > summary.ack) count_wraps++;
     end
-    if (has_ack && diff(
-            summary.ack, old.una
-        ) >= 0 && (diff(
-            summary.seq, old.wl1
-        ) > 0 || (summary.seq == old.wl1 && diff(
-            summary.ack, old.wl2
-        ) >= 0))) begin
+    // The window: RFC 9293's test, and every ACK that advances snd_una
+    newer = diff(summary.seq, old.wl1) > 0;
+    newer |= summary.seq == old.wl1 && diff(summary.ack, old.wl2) >= 0;
+    newer |= diff(summary.ack, old.una) > 0;
+    if (has_ack && diff(summary.ack, old.una) >= 0 && newer) begin
       arriving.fields.wnd = 32'(summary.window) << old.scale;
       arriving.fields.wl1 = summary.seq;
       arriving.fields.wl2 = summary.ack;
@@ -885,6 +883,7 @@ module prg_oe_connsched_tb
   int     grant_id;
   longint grant_wait_from;
   int     force_last_stall = 0;
+  bit     check_wait = 1'b0;
   frame_t frame_log            [$];
 
   task automatic drive_frames();
@@ -920,7 +919,7 @@ module prg_oe_connsched_tb
       if (grant_wait_from >= 0) begin
         longint wait_cycles = frame.first_at - grant_wait_from;
         if (wait_cycles > max_wait) max_wait = wait_cycles;
-        if (ideal_mac && wait_cycles > WAIT_BOUND) begin
+        if (check_wait && wait_cycles > WAIT_BOUND) begin
           fail($sformatf(
                "connection %0d frame waited %0d cycles, more than %0d",
                grant.conn,
@@ -1662,6 +1661,17 @@ module prg_oe_connsched_tb
     checks++;
     if (count_wraps == wraps_before) fail("no ACK crossed the sequence wrap");
 
+    // An ACK that advances snd_una brings its window, even from a segment older than SND.WL1
+    void'(start_message(conn, 64, 1'b0, 1'b1, 0, 0, 1, 1'b1));
+    finish_frames();
+    una = model[conn].wl1;
+    send_summary(conn, una + 100, model[conn].una, 50, FLAGS_ACK, 10, 1'b1, 1'b1, 1'b1);
+    steps(2);
+    send_summary(conn, una, model[conn].nxt, 2, FLAGS_ACK, 0, 1'b1, 1'b1, 1'b1);
+    steps(2);
+    expect_equal("window from an advancing ACK of an older segment", longint'(model[conn].wnd), 16);
+    drain();
+
     // Older segments leave the window alone; a zero window holds the next message
     updates_before = count_window_updates;
     send_summary(conn, model[conn].wl1 - 1, model[conn].nxt, 1, FLAGS_ACK, 0, 1'b1, 1'b1, 1'b1);
@@ -1759,8 +1769,9 @@ module prg_oe_connsched_tb
 
   // Every connection always has a message and a host frame always waits: the grants take
   // turns, no connection is passed over, and no frame waits longer than the stated bound.
-  task automatic test_fairness(int cycles);
+  task automatic test_fairness(int cycles, bit check);
     int grants_before[CONNECTIONS];
+    check_wait = check;
     ideal_mac  = 1'b1;
     head_delay = 2;
     open_all(65535 << 3, 3);
@@ -1896,7 +1907,8 @@ module prg_oe_connsched_tb
       "unresolved": test_unresolved();
       "ack_window": test_ack_window();
       "receive_table": test_receive_table();
-      "fairness": test_fairness(int'(cycles) / 2);
+      "fairness": test_fairness(int'(cycles) / 2, 1'b0);
+      "worst_case_wait": test_fairness(int'(cycles) / 2, 1'b1);
       "random": test_random(int'(cycles));
       "reset": test_reset();
       "late_cancel_stall": test_late_cancel_stall();
