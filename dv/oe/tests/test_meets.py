@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from model.engine import GRANT_LEAD
-from model.packets import HEADER_BYTES, MASK32, beats, seq_diff
+from model.packets import BEAT_BYTES, HEADER_BYTES, MASK32, beats, seq_diff
 from model.registers import ConnReg, Counter, Opcode, Reg, Resp, command, conn_address
 from tb.env import Env, budget_ns
 from test_review import answer_bound, idle_with_work
@@ -14,6 +14,7 @@ HELD = 1 << 30  # peer ACK delay that leaves every ACK to the test
 
 
 # PLACEMENT
+
 
 async def receive_at(env, data, first):
     """Put a frame on the MAC receive input with its first beat in cycle first; returns its last beat's cycle."""
@@ -42,7 +43,7 @@ async def send_messages_at(env, placed):
     plan = []
     for frame, first in placed:
         source.send_nowait(frame)
-        count = len(frame.tdata) // 16
+        count = len(frame.tdata) // BEAT_BYTES
         start = placed[0][1] + len(plan)
         plan += [False] * (first - start) + [True] * count
     await env.wait_for(lambda: env.cycle >= placed[0][1] - 1)
@@ -56,13 +57,18 @@ async def send_messages_at(env, placed):
     source.pause = False
 
 
-def peer_ack(peer, conn, ack, window):
-    """An ACK from the peer up to ack with a new window field; the peer's right edge follows it."""
+def advertise(peer, conn, seq, payload, ack, window):
+    """A peer segment with a chosen ACK and window field; the peer's right edge follows it."""
     conn.window = window
     edge = (ack + (window << conn.scale)) & MASK32
     if seq_diff(edge, conn.edge) > 0:
         conn.edge = edge
-    return peer.segment(conn, conn.snd_nxt, ack=ack, window=window)
+    return peer.segment(conn, seq, payload, ack=ack, window=window)
+
+
+def peer_ack(peer, conn, ack, window):
+    """An ACK from the peer up to ack with a new window field."""
+    return advertise(peer, conn, conn.snd_nxt, b"", ack, window)
 
 
 async def release(env):

@@ -7,20 +7,11 @@ from model.engine import GRANT_LEAD
 from model.packets import MASK32, beats, seq_diff
 from model.registers import VERDICTS, Counter
 from tb.env import Env, budget_ns
-from test_meets import HELD, SegmentLog, message_frames, peer_ack, receive_at, release, send_messages_at
+from test_meets import HELD, SegmentLog, advertise, message_frames, peer_ack, receive_at, release, send_messages_at
 from test_review import answer_bound
 
 BUDGET_CYCLES = 200000
 PROBE_WAIT = 20000  # cycles of quiet allowed before a window probe
-
-
-def advertise(peer, conn, seq, payload, ack, window):
-    """A peer segment with a chosen ACK and window field; the peer's right edge follows it."""
-    conn.window = window
-    edge = (ack + (window << conn.scale)) & MASK32
-    if seq_diff(edge, conn.edge) > 0:
-        conn.edge = edge
-    return peer.segment(conn, seq, payload, ack=ack, window=window)
 
 
 async def send_one(env, length, spec=False):
