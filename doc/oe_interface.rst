@@ -307,9 +307,8 @@ Outcomes for one speculative message:
        (MSG_CANCELLED)
    * - not known at the last beat
      - the frame ends with the abort mark (LATE_VERDICT, IRQ_STATUS bit 1)
-       and the message stays queued at the head of its connection; if its
-       verdict is still unknown when it is granted again, it is sent
-       speculatively again under the same rules
+       and the message stays queued at the head of its connection until its
+       verdict arrives
    * - pass, after a late abort
      - the message is sent again as an ordinary message
    * - cancel, after a late abort
@@ -479,7 +478,8 @@ A new message is eligible when all of these hold:
 * the message is the oldest unsent message of the connection;
 * its start time has come (the first beat cannot be earlier than stated in
   the timing model);
-* it is not speculative, or its verdict is pass or not yet known;
+* it is not speculative, or its verdict is pass, or its verdict is not yet
+  known and no frame of it has ended with the abort mark;
 * the peer's window holds it: snd_gnt + L - snd_una ≤ snd_wnd.
 
 A pure ACK is eligible when the connection is established, has its pending
@@ -492,9 +492,10 @@ bound below.
 Connections are served round robin by index. Host frames and connection
 frames alternate while both are waiting. The worst-case wait of an eligible
 frame, counted from the cycle it becomes eligible to its first beat with the
-MAC ready every cycle, is therefore at most the rest of the frame on the wire
-plus one frame of every other connection and one host frame before each
-connection frame:
+MAC ready every cycle, is therefore at most the rest of the frame on the
+wire, plus the frame already granted behind it (which can be the waiting
+connection's own previous frame), one frame of every other connection, and
+one host frame before each connection frame:
 
 .. list-table::
    :header-rows: 1
@@ -503,14 +504,14 @@ connection frame:
      - Frames ahead at most
      - Cycles at most
    * - connection frame
-     - CONNECTIONS - 1 connection frames and CONNECTIONS host frames
-     - 95 + 20 (CONNECTIONS - 1) + 95 CONNECTIONS + 3
+     - CONNECTIONS connection frames and CONNECTIONS host frames
+     - 95 + 20 CONNECTIONS + 95 CONNECTIONS + 3
    * - host frame
      - one connection frame
      - 95 + 20 + 3
 
 Here 20 beats is the longest message frame and 95 beats the longest host
-frame. With eight connections a connection frame waits at most 998 cycles.
+frame. With eight connections a connection frame waits at most 1,018 cycles.
 
 Pending ACK
 ~~~~~~~~~~~
@@ -608,7 +609,9 @@ Data. With P payload bytes and rcv_nxt = R:
      - nothing
      - set
 
-Comparisons of sequence numbers are modulo 2^32. Out-of-order segments are
+Comparisons of sequence numbers are modulo 2^32. A segment's effect on
+rcv_nxt, snd_una, snd_wnd and the pending ACK is visible to the transmit
+scheduler at most five cycles after the frame's last beat. Out-of-order segments are
 not kept. The pending ACK they set sends a duplicate ACK at once, so that the
 peer retransmits. Each delivered segment is one packet on the app stream,
 with the connection in ``o_app_tuser`` and ``tlast`` on its last beat. In
