@@ -679,18 +679,18 @@ Figures
    * - Figure
      - Value
    * - Cells after synthesis
-     - 101,468 (27,867 um2)
+     - 98,987 (27,724 um2)
    * - Flops
-     - 13,458
+     - 13,561
    * - Macros
      - 52 fakeregfile_128x64
    * - Setup WNS, slow corner
-     - +392.0 ps (``o_mac_tx_tuser``)
+     - +463.8 ps (``o_mac_tx_tuser``)
    * - Hold WNS, fast corner
      - +7.2 ps (write data of the host transmit buffer from
        ``i_host_tx_tdata``)
 
-The pre-placement repair adds 12,895 buffers, which the cell count leaves
+The pre-placement repair adds 12,663 buffers, which the cell count leaves
 out. Every array of more than 4,096 bits is a macro:
 
 .. list-table::
@@ -719,7 +719,8 @@ out. Every array of more than 4,096 bits is a macro:
      - 3
 
 The largest arrays left in flops are the connection setup registers of
-prg_oe_csr (1,024 bits) and the decision queue of prg_oe_rxout (896 bits).
+prg_oe_csr (1,024 bits), its counters and the decision queue of
+prg_oe_rxout (896 bits each).
 
 Worst paths
 ~~~~~~~~~~~
@@ -734,43 +735,42 @@ against its own 1,000 ps.
      - Slack (ps)
      - Worst path
    * - checksum fold into beat 3
-     - +1,736.4
+     - +1,870.4
      - header sum of checksum stage C through the end-around add into the
        frame slot's TCP checksum
    * - four-tuple match
-     - +1,998.8
+     - +1,942.4
      - parse beat counter to the source address hits of the IP beat
    * - abort-mark multiplexer
-     - +392.0
+     - +463.8
      - verdict table entry through the select to ``o_mac_tx_tuser``
    * - grant capture
-     - +1,454.8
+     - +1,681.6
      - payload sum of the message end event into a frame slot
    * - window check and arbitration
-     - +1,354.0
-     - snd_gnt through the window room into the scheduler's room register
+     - +1,353.1
+     - snd_una through the window room into the scheduler's room register
    * - message input to send-buffer push
-     - +529.1
+     - +471.9
      - ``i_msg_tuser`` through the first-beat checks into a head register
    * - input ports to registers
-     - +449.6
-     - ``i_msg_tuser`` through the last-beat byte mask and the carry-save rows
-       into the payload sum of the end event
+     - +471.9
+     - the push into a head register, as above
    * - registers to outputs
-     - +392.0
+     - +463.8
      - the abort mark, as above
    * - into RAM macros
-     - +886.8
-     - ``i_msg_tuser`` to the write address of the length RAM
+     - +697.9
+     - ``i_msg_tuser`` to the write enable of the length RAM
    * - out of RAM macros
-     - +1,688.6
+     - +1,734.6
      - descriptor RAM read into a head's due flag
    * - reset
-     - +702.4
-     - ``i_rst_n`` to ``o_host_tx_tready``
+     - +650.5
+     - ``i_rst_n`` to ``o_csr_bvalid``
    * - register to register
-     - +1,300.6
-     - into rcv_nxt of the connection table
+     - +1,341.4
+     - into SND.WL1 of the connection table
 
 The first run of ``make synth-oe`` had +113.4 ps from ``i_msg_tuser`` into
 the running payload sum of prg_oe_txin, and 10 endpoints of the sum under
@@ -780,10 +780,10 @@ before its register. The sum now stays a carry-save pair from beat to beat,
 and the add follows the end register, in front of its readers (the
 descriptor write, the head register, the grant and the frame slot). The end
 event still follows the last beat by one cycle, so no port sees a change.
-The input path now has +449.6 ps, and the grant capture class, whose worst
-path starts at the end register, keeps +1,454.8 ps.
+The next run gave the sum +449.6 ps, and in the run above it is no longer
+the worst path of its class. The grant capture class, whose worst path
+starts at the end register, keeps +1,681.6 ps.
 
 These figures have no wires and no clock tree, and hold is not repaired at
-this step. Apart from the abort mark, the tightest paths are the two that
-start at ``i_msg_tuser`` (the payload sum and the push into the send
-buffer).
+this step. Apart from the abort mark, the tightest paths start at
+``i_msg_tuser``, in the push into the send buffer and the payload sum.
