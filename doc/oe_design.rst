@@ -138,8 +138,9 @@ Payload sum and checksums
 
 prg_oe_txin adds the eight big-endian words of a beat to the running sum
 with carry-save rows that rotate the carry out of bit 15 into bit 0, which
-is exact modulo 2^16 - 1. Nine words reduce to two in four rows, and one
-end-around add per beat closes the sum. Bytes past the length in the last
+is exact modulo 2^16 - 1. The running pair and the beat's eight words reduce
+to a pair in five carry-save rows, and the end event resolves the pair with
+one end-around add behind its register. Bytes past the length in the last
 beat count as zero, which also pads an odd length.
 
 prg_oe_txframe_csum keeps the constant parts of both checksums in
