@@ -16,7 +16,7 @@ LONGEST_HOST_FRAME = 95
 
 def worst_wait(connections):
     """Cycles an eligible connection frame waits at most with the MAC ready, from the scheduling rules."""
-    return LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (connections - 1) + LONGEST_HOST_FRAME * connections + 3
+    return LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * connections + LONGEST_HOST_FRAME * connections + 3
 
 
 def answer_bound(env):

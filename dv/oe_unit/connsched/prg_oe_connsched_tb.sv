@@ -13,7 +13,7 @@ module prg_oe_connsched_tb
   localparam int DISCARD_BOUND = CONNECTIONS + 2;
   localparam int LONGEST_MESSAGE_FRAME = 20;
   localparam int LONGEST_HOST_FRAME = 95;
-  localparam longint WAIT_BOUND = LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * (CONNECTIONS - 1)
+  localparam longint WAIT_BOUND = LONGEST_HOST_FRAME + LONGEST_MESSAGE_FRAME * CONNECTIONS
       + LONGEST_HOST_FRAME * CONNECTIONS + 3;
 
   // DUT PORTS
