@@ -358,7 +358,8 @@ def main():
                 print(f"{unit}: only {wanted[(unit, kind)] - need} {kind} lines could be drawn")
     shutil.rmtree(work)
 
-    first = len(rows) + 1
+    # Numbers go on from the highest in the table, because a row whose line is gone leaves it
+    first = max((int(re.sub(r"\D", "", row["id"])) for row in rows), default=0) + 1
     for offset, (path, number, kind, old, new, test) in enumerate(drawn):
         rows.append(dict(zip(COLUMNS, [f"{block.prefix}{first + offset:02d}", path, str(number), kind, old, new,
                                        test, "", ""])))
