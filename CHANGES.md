@@ -1,5 +1,27 @@
 # Changes
 
+## Order-entry TCP engine, unreleased
+
+The engine (prg_oe_top) is a separate block beside the gate, with its own
+specification, tests and synthesis target. Its ID register reads 0x50524F01.
+
+- Message input with framing checks and drops by reason, payload sum, send
+  buffer with per-connection message rings, and the verdict table of
+  speculative messages.
+- Scheduler with round robin between connections, alternation with host
+  frames, the speculative start rule and one unresolved frame per connection.
+- Frame builder with Ethernet, IPv4 and TCP headers and checksums, payload
+  realignment, gapless MAC stream, abort mark and host frames.
+- Receive parse with checksums, FCS mark, four-tuple match and separate app
+  and host FIFOs, and delivery of in-order bytes with trimming.
+- Connection table with the granted pointer, ACK and window processing and
+  the pending-ACK rule, and the register block with its C header.
+- Murphi models of the messages and of the transmit and receive pipelines
+  (`make model`), whose cases changed the window update, the verdict entry
+  allocation, the end of an unresolved frame and a pending-ACK set that meets
+  a clear.
+- A testbench top that places the gate in front of the engine.
+
 ## 1.0.1
 
 The register port registers the read address on the AR handshake, so the

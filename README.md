@@ -1,9 +1,15 @@
 # Albany-PTR
 
-Albany-PTR is an inline pre-trade risk gate for a low-latency trading network
-adapter. It sits between the strategy logic and the order-entry TCP engine and
-checks every 64-byte order against limits, reference prices, the position
-ledger, the open-order table and rate limits. Each order leaves exactly 12
+This repository holds two blocks of a low-latency trading network adapter,
+each usable alone: the pre-trade risk gate (prg_top, released as 1.0.1) and
+the order-entry TCP engine that follows it (prg_oe_top, in development). Both
+run on one clock with a target of 360 MHz on ASAP7.
+
+## Pre-trade risk gate
+
+The gate sits inline between the strategy logic and the order-entry TCP
+engine and checks every 64-byte order against limits, reference prices, the
+position ledger, the open-order table and rate limits. Each order leaves exactly 12
 ready cycles after its first beat, unchanged on the forward stream or as a
 one-beat reject record with a reason code, whether it passes or not.
 Execution reports from the session layer update the ledger and the open-order
@@ -30,7 +36,7 @@ table. Everything runs on one clock (target 360 MHz on ASAP7).
  AXI4-Lite <-----> prg_csr: registers, table commands, counters, debug reads
 ```
 
-## Features
+### Features
 
 - Orders: 128-bit AXI4-Stream, four beats, all checked fields in beat 0.
   Framing (truncated, over-long, gapped), version, length, account,
@@ -64,6 +70,82 @@ doc/design.rst, the layout notes in doc/layout.rst, the test plan in
 doc/verification.rst and the design review in doc/design_review.rst. Changes
 are listed in CHANGES.md.
 
+## Order-entry TCP engine
+
+The engine carries order messages to exchange gateways over TCP connections
+that software has opened, and hands each connection's received bytes back to
+the session layer. One message of 1 to 256 bytes is one segment. A message
+marked speculative is sent before its verdict is known: the verdict arrives on
+its own port, and a cancelled message's frame ends with the MAC's abort mark,
+so the exchange never sees it and it takes no sequence space. With the risk
+gate as the verdict source, an order's frame starts 10 cycles earlier on an
+idle engine than if it waited for the gate's output.
+
+```
+                  +------------+ start, beats, end  +-------------+  payload words
+ message in  ---->| prg_oe_txin|------------------->| prg_oe_txbuf|-----------------+
+ verdict in  ---->|  checks,   |                    |  send buffer|                 |
+                  |  sum,      |-- verdict table -+ |  rings,     |                 v
+                  |  verdicts  |                  | |  heads      |        +----------------+
+                  +------------+                  | +-------------+        | prg_oe_txframe |---> MAC transmit
+                                                  |        | heads         |  headers,      |
+                                                  |        v               |  checksums,    |<--- host transmit
+                                                  +-->+-------------+ grant|  abort mark    |
+                                                      | prg_oe_sched|----->+----------------+
+                                                      +-------------+          | frame done
+                                                        ^  sequence fields     v
+                  +---------------+ summaries    +-------------+ <-------------+
+ MAC receive ---->| prg_oe_rxparse|------------->| prg_oe_conn |
+                  |  checks, match|              |  connection |
+                  |  app and host |              |  table      |
+                  |  FIFOs        |              +-------------+
+                  +---------------+                     | decisions
+                        |  FIFO words                   v
+                        +------------------------>+--------------+---> app receive
+                                                  | prg_oe_rxout |
+                                                  +--------------+---> host receive
+
+ AXI4-Lite <-----> prg_oe_csr: connection setup, OPEN, timers, counters, interrupts
+```
+
+### Features
+
+- Message input: 128-bit AXI4-Stream with connection, length and speculative
+  flag in tuser. Length, connection, room, gap, short and long messages are
+  checked, and a failed message is dropped whole and counted, never half
+  sent. A per-connection ready output tells the source where there is room.
+- Speculative transmit: verdicts bound by position to speculative first
+  beats, a verdict table registered once at the port, and the abort mark
+  driven through one multiplexer from it, so a verdict VERDICT_LATENCY cycles
+  after the first beat is in time. Late verdicts abort the frame and keep the
+  message queued.
+- Frames: Ethernet II, IPv4 and TCP headers with both checksums, payload
+  realigned behind the 54-byte header, gapless MAC transmit stream with the
+  next frame granted during the previous one's tail, pure ACKs and host
+  frames.
+- Sequence rules in one unit: a granted pointer beside snd_nxt so
+  back-to-back frames of one connection carry the right numbers, rollback on
+  abort, the pending-ACK clear only at a good end that carried the current
+  rcv_nxt, ACK processing and the peer's scaled window.
+- Receive: header and checksum checks, FCS mark, four-tuple match against
+  every connection at once, separate app and host FIFOs so a stalled host
+  stream never blocks exchange traffic, in-order delivery with trimming of old
+  bytes, and an immediate ACK for out-of-order, old and unacceptable segments.
+- Registers: connection setup and OPEN, VERDICT_LATENCY, counters of
+  messages, frames and drops by reason, interrupts, and live sequence fields.
+  C header in sw/prg_oe_regs.h.
+- Parameters CONNECTIONS (4 to 32) and SEND_BUFFER (2048 to 16384 bytes per
+  connection), each a power of two. The default build is 8 and 4096.
+
+Loss recovery (fast retransmit, go-back on a timer, window probes), the
+connection lifecycle (drain, abort, peer reset, failure, reopen) and the
+receive error outcomes are not built yet, as the known issues below say.
+
+The interface specification is doc/oe_interface.rst. The design notes are in
+doc/oe_design.rst, the protocol model notes in doc/oe_model.rst, the test plan
+in doc/oe_verification.rst, the synthesis figures in doc/layout.rst, and the
+engine's review findings in doc/design_review.rst.
+
 ## Running
 
 The test command, which CI runs through `.ci/run` after installing the Python
@@ -78,13 +160,15 @@ make lint elab test coverage formal mutants
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default build, Verible format check, and the parameter range checks |
-| `make elab` | Yosys reads the whole design; no latch, loop, undriven or multiply driven net |
-| `make test` | unit testbenches (dv/unit) and top-level cocotb tests (dv/tests) on six parameter sets, with coverage collected |
-| `make coverage` | line and branch coverage from the data `make test` left, 90% required, and the interaction bins |
-| `make formal` | SymbiYosys proofs at small sizes, and the same properties in Verilator |
-| `make mutants` | 59 deliberate one-line RTL faults in two draws, each run against its test on a copy |
-| `make synth` | OpenROAD flow synthesis of the default build on ASAP7 and a timing report |
+| `make lint` | Verilator -Wall and slang on the default builds of both blocks (and the engine's smallest and largest), Verible format check, and the parameter range checks of both |
+| `make elab` | Yosys reads each block whole; no latch, loop, undriven or multiply driven net |
+| `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets with coverage collected, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, and the gate in front of the engine (dv/adapter) |
+| `make coverage` | line and branch coverage of the gate from the data `make test` left, 90% required, and the interaction bins |
+| `make formal` | SymbiYosys proofs of the gate at small sizes, and the same properties in Verilator |
+| `make mutants` | the gate's 59 deliberate one-line RTL faults in two draws and the engine's 30, each run against its test on a copy |
+| `make synth` | OpenROAD flow synthesis of the gate's default build on ASAP7 and a timing report |
+| `make synth-oe` | the same for the engine's default build, with its own constraints and path classes |
+| `make model` | the engine's Murphi protocol models under rumur (installed with apt when missing) |
 | `make test-macros` | smoke test with the RAM wrappers mapped to ASAP7 macro models |
 | `make pnr` | place and route of the small build (4, 256, 512) unit by unit, and the sign-off checks of every unit |
 | `make pnr-cross` | timing of the paths between units on prg_top assembled from the routed units (also run by `make pnr`) |
@@ -92,11 +176,14 @@ make lint elab test coverage formal mutants
 | `make gls` | the reset check from X and the smoke test in Icarus on prg_top built from the routed unit netlists |
 | `make gls-sdf-slow`, `make gls-sdf-fast` | the same two tests with the routed delays of every unit at the slow or fast corner, at 360 MHz |
 
-`make synth`, `make pnr`, `make pnr-cross`, `make pnr-default-place` and the
-gate-level targets take from many minutes to hours and are not part of CI.
+`make synth`, `make synth-oe`, `make model`, `make pnr`, `make pnr-cross`,
+`make pnr-default-place` and the gate-level targets take from many minutes to
+hours and are not part of CI.
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys,
-OpenROAD flow scripts, Icarus Verilog, cocotb 2.1.0 and cocotbext-axi 0.1.28.
+OpenROAD flow scripts, Icarus Verilog, rumur, cocotb 2.1.0, cocotbext-axi
+0.1.28 and scapy 2.8.0 (the engine's testbench takes frame layouts and
+checksums from it as an independent implementation).
 
 ## Measured results
 
@@ -104,6 +191,8 @@ The figures below come from runs on this tree. Test figures are from one
 `.ci/run` on a clean clone with an empty HOME, with TEST_JOBS=2,
 FORMAL_JOBS=2 and MUTANT_JOBS=2, on an 8-core machine that was also running
 two to three layouts.
+
+### Pre-trade risk gate
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -131,7 +220,28 @@ two to three layouts.
 doc/layout.rst gives the layout settings, the unit port budgets and the
 figures of every unit in full.
 
+### Order-entry TCP engine
+
+The test figures come from the engine's tests in the `.ci/run` above, on the
+default set (8 connections, 4,096 bytes) unless the row says otherwise.
+
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| 64-byte message, idle engine, first beat in to frame's first beat | at most 4 cycles | 4 cycles | `make test` |
+| Speculative 64-byte message, VERDICT_LATENCY 12 | at most 6 cycles | 6 cycles | `make test` |
+| Idle cycles between frames, MAC ready, messages queued | none | 0 | `make test` |
+| Message input stalls while the connection has room | none | 0 of 1,021 cycles | `make test` |
+| Receive path, 64- to 1,518-byte frames back to back, app stream ready | one beat per cycle, nothing dropped | 0 of 300 frames dropped (15,544 beats in 15,547 cycles) | `make test` |
+| Frame's last beat in to the segment's first payload beat out | at most 4 cycles | 4 cycles | `make test` |
+| Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
+| Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
+| Protocol models | no error, each run under five minutes | 4 runs, 1.4 to 4.1 million states each, no error, 49 to 167 s each | `make model` |
+| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +463.8 ps after synthesis (on `o_mac_tx_tuser`), hold +7.2 ps before repair, TNS 0, no wires | `make synth-oe` |
+| Cells and macros, default build | - | 98,987 cells, 13,561 flops, 52 fakeregfile_128x64 | `make synth-oe` |
+
 ## Known issues
+
+### Pre-trade risk gate
 
 - The default build misses setup after placement by 7.1 ps at the slow
   corner (TNS -11.3 ps, 2 endpoints), measured before any setup repair,
@@ -173,3 +283,41 @@ figures of every unit in full.
 - Each mutant runs against one test on the small set only. M41 (the reset
   value of a forwarding match register, not observable at the ports) is
   waived, not proved equivalent.
+
+### Order-entry TCP engine
+
+- Loss recovery, window probes, the connection lifecycle, RST, SYN and FIN
+  handling and the receive error outcomes are not built (the interface
+  specification's section "Not in this version"). A lost frame is not
+  recovered and a connection stays established until reset.
+  `oe.test_protocol.persist_probe` fails for that reason and is listed in
+  dv/known_issues.txt.
+- The engine has no coverage closure and no formal proofs yet, and it has
+  not been placed or routed. Its synthesis figures have no wires, and hold is
+  not repaired at that step (+7.2 ps at the fast corner).
+- prg_oe_conn and prg_oe_sched were written while the pipeline model was
+  still being finished. Two of the models' cases (the window taken from
+  every ACK that advances snd_una, and the end of an unresolved frame) were
+  folded into them after their first commit. The models cover one
+  connection, and abort and reopen are not modelled.
+- A connection fed a continuous stream of speculative messages that are
+  cancelled after their grant never sends a pure ACK, because a new message
+  always comes first. No bound covers this case.
+- A cancel that arrives while a granted frame waits behind a long frame still
+  sends that frame with the abort mark. The gate-in-front test saw such
+  frames start 4 to 9 cycles after the cancel was known.
+- After a speculative frame ends, the next frame of the same connection
+  starts 4 to 10 cycles later, because the connection is blocked until the
+  frame's end has been applied. The MAC idles meanwhile if no other
+  connection has work.
+- The speculative gain holds only while the wire has room. With one 64-byte
+  order every four cycles the 8-beat frames oversubscribe the MAC, and the
+  aborted frames of rejected orders take wire time too, so in the gate-in-front
+  test the median gain fell to 2 cycles at the default size and to 6 cycles
+  later at the small size.
+- Host receive frames with the FCS mark are forwarded unmarked, because the
+  host receive stream has no tuser. Host transmit frames over 128 beats are
+  discarded without a count.
+- LOCAL_MAC, LOCAL_IP and IP_CONFIG must not be written while a connection is
+  established, because the checksum parts of frame headers are prepared up to
+  two cycles ahead.
