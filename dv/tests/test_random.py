@@ -46,6 +46,7 @@ HOT_GAPS = 0.45  # share of hot orders followed by a gap
 SATURATED_ORDERS = 24
 PAIR_SHARE = 0.1  # cycles of the pair phase, as a share of those the test has run before it
 PAIR_QUOTA = 6  # hits per pair bin in this run that the pair phase aims at
+RATE_STALL_TRIES = 4  # bounded rounds that aim ACCOUNT_RATE rejects at a stalled reject stream
 SINGLE_QUOTA = 3  # the same for the corner-case and reject bins it forms on purpose
 PAIR_IDLE_ROUNDS = 8  # bursts in a row that aim at nothing end the phase
 PAIR_SETS = 2  # open-order sets of the pair key
@@ -621,6 +622,10 @@ class Traffic:
             if env.interactions.hits["rate_rollover account_at_commit"] < SINGLE_QUOTA:
                 await self.emptied_at_rollover()
             idle = 0 if await self.pair_round() else idle + 1
+        for _ in range(RATE_STALL_TRIES):
+            if env.interactions.hits[reason_bin(Reason.ACCOUNT_RATE, True)] >= SINGLE_QUOTA:
+                break
+            await self.rate_rejects_stalled()
 
         # Close the key's orders, so the checks that follow see the sets as the main phases left them.
         env.outputs_ready()
@@ -784,6 +789,30 @@ class Traffic:
         await env.wait_for(lambda: model.cycle >= first - 1)
         source.pause = False
         self.pair_rounds["rollover"] += 1
+
+    async def rate_rejects_stalled(self):
+        """Orders of account 0, two more than its bucket holds, with the reject stream held until the pipeline
+        stalls behind the first reject, so that ACCOUNT_RATE reject meets a stalled reject stream."""
+        env = self.env
+        model = env.model
+        account = 0
+        env.outputs_ready()
+        await env.wait_for(env.sources_idle)
+        entries = {i: model.ledger_entry(account, i) for i in self.instruments
+                   if self.refs[i][1] and not self.refs[i][2] and i != self.pair_instrument}
+        instrument = min(entries, key=lambda i: max(entries[i].position + entries[i].open_buy,
+                                                     entries[i].open_sell - entries[i].position))
+        if entries[instrument].saturated:
+            return
+        limits = model.acct_banks[model.active_bank][account]
+        for _ in range(limits.depth + 2):
+            await env.send_order(self.account_order(account, instrument))
+        env.backpressure(rej=itertools.repeat(True))
+        deadline = model.cycle + STALL_WAIT
+        await env.wait_for(lambda: not int(env.dut.o_order_tready.value) or model.cycle > deadline)
+        env.outputs_ready()
+        await env.quiesce()
+        self.pair_rounds["rate stall"] += 1
 
     def account_order(self, account, instrument):
         """A one-lot order that passes on a key of its own, with a token outside the pair sets."""
