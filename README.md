@@ -187,27 +187,32 @@ checksums from it as an independent implementation).
 
 ## Measured results
 
-The figures below come from runs on this tree. Test figures are from one
-`.ci/run` on a clean clone with an empty HOME, with TEST_JOBS=2,
-FORMAL_JOBS=2 and MUTANT_JOBS=2, on an 8-core machine that was also running
-two to three layouts.
+The figures below come from runs on this tree. The latest `.ci/run` was on a
+clean clone with an empty HOME, with TEST_JOBS=4, FORMAL_JOBS=2 and
+MUTANT_JOBS=3, on an 8-core machine that was also running three to four
+layouts. It was made before the last change to test_random's pair phase,
+failed one check (the stalled ACCOUNT_RATE reject bin had 9 hits, under the
+minimum of 10) and ran only the gate's mutant rows. After the change, `make
+test-unit test-top coverage` passed on the gate, and the gate's coverage rows
+below come from that run. The gate's rows marked 1.0 are from the 1.0
+release run and were not measured again.
 
 ### Pre-trade risk gate
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, passed orders | exactly 12 ready cycles | 12 for every order (11,987 orders) | `make test` |
-| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (27,180 orders) | `make test` |
+| Latency, passed orders | exactly 12 ready cycles | 12 for every order (12,342 orders) | `make test` |
+| Latency, rejected orders | exactly 12 ready cycles | 12 for every order (26,578 orders) | `make test` |
 | Sustained order rate, reports at one per four cycles | one order per four cycles | 0.250 orders per cycle (1,500 orders in 6,002 cycles) on the small, default and largest builds | `make test` |
-| Order tready low while both outputs are ready | never | 0 of 352,863 cycles | `make test` |
-| Ledger, open-order and bucket state after every event | equal to the model's | 79,980 commits compared, every ledger, open-order and bucket write equal, in every top-level test on all six sets (4 more commits fell into a reset and were not compared) | `make test` |
-| Top-level and unit tests | all pass | 99 passed, 0 failed (81 in the top-level runner over six parameter sets, model self-tests included, and 18 unit runs) | `make test` |
-| RTL line coverage | 90% | 100.0% (1201 of 1201, two elaboration-only lines excluded) | `make coverage` |
-| RTL branch coverage | 90% | 100.0% (453 of 453) | `make coverage` |
-| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan | `make formal` |
-| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 1,194 s | `make mutants` |
-| CI run | aim 30 minutes, limit 60 | 191 passed, 0 failed in 30.8 minutes (1,845 s) beside two to three layouts | `.ci/run` |
+| Order tready low while both outputs are ready | never | 0 of 390,342 cycles | `make test` |
+| Ledger, open-order and bucket state after every event | equal to the model's | 79,980 commits compared, every ledger, open-order and bucket write equal, in every top-level test on all six sets (4 more commits fell into a reset and were not compared) (1.0) | `make test` |
+| Top-level and unit tests | all pass | 109 passed, 0 failed (91 in the top-level runner over six parameter sets, model self-tests included, and 18 unit runs) | `make test` |
+| RTL line coverage | 90% | 100.0% (1209 of 1209, two elaboration-only lines excluded) | `make coverage` |
+| RTL branch coverage | 90% | 100.0% (457 of 457) | `make coverage` |
+| Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 21 of 21 pieces in the latest `.ci/run` | `make formal` |
+| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 657 s in the latest `.ci/run` | `make mutants` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 413 passed, 1 failed (the bin above, since fixed), 2 known issues, in 23.5 minutes (1,407 s) beside three to four layouts, with both blocks' tests and the gate's mutant rows | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
