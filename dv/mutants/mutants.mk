@@ -5,4 +5,4 @@ MUTANT_JOBS ?= 8
 .PHONY: mutants
 
 mutants:
-	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --block gate,oe
