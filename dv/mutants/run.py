@@ -323,7 +323,8 @@ def search(chosen, base, work, jobs, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--block", default="gate", help=f"comma-separated blocks whose tables run, of {', '.join(TABLES)}")
+    parser.add_argument("--block", default="gate",
+                        help=f"comma-separated blocks whose tables run, of {', '.join(TABLES)}")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"), help="build folder")
     parser.add_argument("--jobs", type=int, default=8, help="mutants run at once")
     parser.add_argument("--only", default="", help="comma-separated mutant ids")
