@@ -505,11 +505,14 @@ What is not covered yet
   cover-point figure is collected for the engine. ``make coverage`` checks
   the gate only.
 - Formal. No property of the engine is proved.
-- Mutants. dv/mutants/oe_mutants.tsv holds the 30 drawn rows with their
-  tests and no results. ``make mutants`` runs the gate's table. Rows OE04 to
-  OE08 name the txbuf bench.
-- Protocol models. The Murphi models of the message protocol and of the
-  pipeline are not in the tree, and there is no ``make model``.
+- Mutants. dv/mutants/oe_mutants.tsv holds 30 rows, 19 in control logic
+  and 11 in data after each line was read (the draw aimed at half and half).
+  28 are killed by their named test, and OE05 and OE07 are waived with their
+  reasons. OE03 left the table when its line was rewritten, and OE31 was
+  drawn in its place. ``make mutants`` runs this table beside the gate's.
+- Protocol models. ``make model`` runs the Murphi models of the message
+  protocol and of the pipelines outside CI. The order-entry protocol model
+  notes give their sizes, results and what they leave out.
 - Features of the next version (Order-entry TCP engine design notes, "Not in
   this version") are not built and not tested. The peer does not lose or
   corrupts the engine's frames, because the engine would not recover.

@@ -242,7 +242,7 @@ default set (8 connections, 4,096 bytes) unless the row says otherwise.
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
 | Protocol models | no error, each run under five minutes | 4 runs, 1.4 to 4.1 million states each, no error, 49 to 167 s each | `make model` |
 | Unit and top-level tests, five parameter sets | all pass | 213 passed, 0 failed, 2 known issues: 68 unit runs (dv/oe_unit), 141 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); `oe.test_protocol.persist_probe` fails on the small and default sets, listed as known | `make test` |
-| Mutants | every row killed, at most two waived | 30 rows: 28 killed by their named test, 2 waived with reasons (OE05, OE07, unreachable states of the send buffer) | `make mutants` |
+| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches); `make mutants` on both blocks gave 89 passed, 0 failed in 2,346 s with two jobs | `make mutants` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +463.8 ps after synthesis (on `o_mac_tx_tuser`), hold +7.2 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Cells and macros, default build | - | 98,987 cells, 13,561 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
