@@ -346,8 +346,10 @@ case. Each is covered as follows.
        a speculative message that the skipped verdict would have decided
        wrongly)
 
-In E3 the peer does not lose the engine's ACKs, because the engine does not
-retransmit yet. Its old segments and keepalives stand in for the resends.
+test_review.e3_old_segments_answered makes the peer lose the engine's ACKs
+and resend old segments and keepalives, each of which must get exactly one
+pure ACK. The mixed traffic tests also send old segments and keepalives as
+impairments.
 
 Targets
 -------
