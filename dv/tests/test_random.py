@@ -761,11 +761,8 @@ class Traffic:
         account = 0
         env.outputs_ready()
         await env.wait_for(env.sources_idle)
-        entries = {i: model.ledger_entry(account, i) for i in self.instruments
-                   if self.refs[i][1] and not self.refs[i][2] and i != self.pair_instrument}
-        instrument = min(entries, key=lambda i: max(entries[i].position + entries[i].open_buy,
-                                                     entries[i].open_sell - entries[i].position))
-        if entries[instrument].saturated:
+        instrument = self.account_instrument(account)
+        if instrument is None:
             return
 
         # The window counter the model holds is that of the next cycle.
@@ -798,11 +795,8 @@ class Traffic:
         account = 0
         env.outputs_ready()
         await env.wait_for(env.sources_idle)
-        entries = {i: model.ledger_entry(account, i) for i in self.instruments
-                   if self.refs[i][1] and not self.refs[i][2] and i != self.pair_instrument}
-        instrument = min(entries, key=lambda i: max(entries[i].position + entries[i].open_buy,
-                                                     entries[i].open_sell - entries[i].position))
-        if entries[instrument].saturated:
+        instrument = self.account_instrument(account)
+        if instrument is None:
             return
         limits = model.acct_banks[model.active_bank][account]
         for _ in range(limits.depth + 2):
@@ -813,6 +807,16 @@ class Traffic:
         env.outputs_ready()
         await env.quiesce()
         self.pair_rounds["rate stall"] += 1
+
+    def account_instrument(self, account):
+        """The priced, unhalted instrument outside the pair key on which the account has the least exposure, or
+        None when that entry is saturated."""
+        model = self.env.model
+        entries = {i: model.ledger_entry(account, i) for i in self.instruments
+                   if self.refs[i][1] and not self.refs[i][2] and i != self.pair_instrument}
+        instrument = min(entries, key=lambda i: max(entries[i].position + entries[i].open_buy,
+                                                     entries[i].open_sell - entries[i].position))
+        return None if entries[instrument].saturated else instrument
 
     def account_order(self, account, instrument):
         """A one-lot order that passes on a key of its own, with a token outside the pair sets."""
