@@ -15,7 +15,7 @@ module prg_oe_rxout
     input  logic         [BEAT_BYTES_W:0] i_app_fifo_bytes,
     input  logic                          i_app_fifo_last,
     output logic                          o_app_fifo_pop,
-    output logic                          o_segment_retired,
+    output logic         [           1:0] o_segments_retired,
     // HOST FIFO
     input  logic                          i_host_fifo_valid,
     input  logic         [    BEAT_W-1:0] i_host_fifo_data,
@@ -227,9 +227,10 @@ module prg_oe_rxout
   assign o_app_fifo_pop = word_pop;
 
   // A delivered segment retires when its last beat leaves, a discarded one when its last
-  // word is popped, so rxparse counts the segments of the output stage as held
-  assign o_segment_retired = (o_app_tvalid && i_app_tready && o_app_tlast)
-      || (segment_end && !current.deliver);
+  // word is popped, so rxparse counts the segments of the output stage as held. The two
+  // can fall in one cycle.
+  assign o_segments_retired = 2'(o_app_tvalid && i_app_tready && o_app_tlast)
+      + 2'(segment_end && !current.deliver);
 
   // Next segment: the queue head first, else a decision arriving now
   assign queue_pop = segment_end && !queue_empty;

@@ -15,7 +15,7 @@ module prg_oe_rxparse
     // LOCAL ADDRESSES AND CONNECTIONS
     input  logic            [           47:0] i_local_mac,
     input  logic            [           31:0] i_local_ip,
-    input  conn_setup_t                       i_conn_setup     [CONNECTIONS],
+    input  conn_setup_t                       i_conn_setup      [CONNECTIONS],
     input  logic            [CONNECTIONS-1:0] i_conn_open,
     // SEGMENT SUMMARY
     output logic                              o_summary_valid,
@@ -26,7 +26,7 @@ module prg_oe_rxparse
     output logic            [ BEAT_BYTES_W:0] o_app_fifo_bytes,
     output logic                              o_app_fifo_last,
     input  logic                              i_app_fifo_pop,
-    input  logic                              i_segment_retired,
+    input  logic            [            1:0] i_segments_retired,
     // HOST FIFO
     output logic                              o_host_fifo_valid,
     output logic            [     BEAT_W-1:0] o_host_fifo_data,
@@ -525,7 +525,7 @@ module prg_oe_rxparse
     if (!i_rst_n) begin
       app_frames_r <= '0;
     end else begin
-      app_frames_r <= app_frames_r + SLOT_W'(app_admit) - SLOT_W'(i_segment_retired);
+      app_frames_r <= app_frames_r + SLOT_W'(app_admit) - SLOT_W'(i_segments_retired);
     end
   end
 

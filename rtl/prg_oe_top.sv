@@ -143,7 +143,7 @@ module prg_oe_top
   logic            [   BEAT_BYTES_W:0] app_fifo_bytes;
   logic                                app_fifo_last;
   logic                                app_fifo_pop;
-  logic                                segment_retired;
+  logic            [              1:0] segments_retired;
   logic                                host_fifo_valid;
   logic            [       BEAT_W-1:0] host_fifo_data;
   logic            [   BEAT_BYTES-1:0] host_fifo_keep;
@@ -298,62 +298,62 @@ module prg_oe_top
   prg_oe_rxparse #(
       .CONNECTIONS(CONNECTIONS)
   ) u_rxparse (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_mac_rx_tvalid  (i_mac_rx_tvalid),
-      .i_mac_rx_tdata   (i_mac_rx_tdata),
-      .i_mac_rx_tkeep   (i_mac_rx_tkeep),
-      .i_mac_rx_tlast   (i_mac_rx_tlast),
-      .i_mac_rx_tuser   (i_mac_rx_tuser),
-      .i_local_mac      (local_mac),
-      .i_local_ip       (local_ip),
-      .i_conn_setup     (conn_setup),
-      .i_conn_open      (conn_established),
-      .o_summary_valid  (summary_valid),
-      .o_summary        (summary),
-      .o_app_fifo_valid (app_fifo_valid),
-      .o_app_fifo_data  (app_fifo_data),
-      .o_app_fifo_bytes (app_fifo_bytes),
-      .o_app_fifo_last  (app_fifo_last),
-      .i_app_fifo_pop   (app_fifo_pop),
-      .i_segment_retired(segment_retired),
-      .o_host_fifo_valid(host_fifo_valid),
-      .o_host_fifo_data (host_fifo_data),
-      .o_host_fifo_keep (host_fifo_keep),
-      .o_host_fifo_last (host_fifo_last),
-      .i_host_fifo_pop  (host_fifo_pop),
-      .o_events         (rxparse_events)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_mac_rx_tvalid   (i_mac_rx_tvalid),
+      .i_mac_rx_tdata    (i_mac_rx_tdata),
+      .i_mac_rx_tkeep    (i_mac_rx_tkeep),
+      .i_mac_rx_tlast    (i_mac_rx_tlast),
+      .i_mac_rx_tuser    (i_mac_rx_tuser),
+      .i_local_mac       (local_mac),
+      .i_local_ip        (local_ip),
+      .i_conn_setup      (conn_setup),
+      .i_conn_open       (conn_established),
+      .o_summary_valid   (summary_valid),
+      .o_summary         (summary),
+      .o_app_fifo_valid  (app_fifo_valid),
+      .o_app_fifo_data   (app_fifo_data),
+      .o_app_fifo_bytes  (app_fifo_bytes),
+      .o_app_fifo_last   (app_fifo_last),
+      .i_app_fifo_pop    (app_fifo_pop),
+      .i_segments_retired(segments_retired),
+      .o_host_fifo_valid (host_fifo_valid),
+      .o_host_fifo_data  (host_fifo_data),
+      .o_host_fifo_keep  (host_fifo_keep),
+      .o_host_fifo_last  (host_fifo_last),
+      .i_host_fifo_pop   (host_fifo_pop),
+      .o_events          (rxparse_events)
   );
 
   prg_oe_rxout #(
       .CONNECTIONS(CONNECTIONS)
   ) u_rxout (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_decision_valid (decision_valid),
-      .i_decision       (decision),
-      .i_app_fifo_valid (app_fifo_valid),
-      .i_app_fifo_data  (app_fifo_data),
-      .i_app_fifo_bytes (app_fifo_bytes),
-      .i_app_fifo_last  (app_fifo_last),
-      .o_app_fifo_pop   (app_fifo_pop),
-      .o_segment_retired(segment_retired),
-      .i_host_fifo_valid(host_fifo_valid),
-      .i_host_fifo_data (host_fifo_data),
-      .i_host_fifo_keep (host_fifo_keep),
-      .i_host_fifo_last (host_fifo_last),
-      .o_host_fifo_pop  (host_fifo_pop),
-      .o_app_tvalid     (o_app_tvalid),
-      .i_app_tready     (i_app_tready),
-      .o_app_tdata      (o_app_tdata),
-      .o_app_tkeep      (o_app_tkeep),
-      .o_app_tlast      (o_app_tlast),
-      .o_app_tuser      (o_app_tuser),
-      .o_host_rx_tvalid (o_host_rx_tvalid),
-      .i_host_rx_tready (i_host_rx_tready),
-      .o_host_rx_tdata  (o_host_rx_tdata),
-      .o_host_rx_tkeep  (o_host_rx_tkeep),
-      .o_host_rx_tlast  (o_host_rx_tlast)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_decision_valid  (decision_valid),
+      .i_decision        (decision),
+      .i_app_fifo_valid  (app_fifo_valid),
+      .i_app_fifo_data   (app_fifo_data),
+      .i_app_fifo_bytes  (app_fifo_bytes),
+      .i_app_fifo_last   (app_fifo_last),
+      .o_app_fifo_pop    (app_fifo_pop),
+      .o_segments_retired(segments_retired),
+      .i_host_fifo_valid (host_fifo_valid),
+      .i_host_fifo_data  (host_fifo_data),
+      .i_host_fifo_keep  (host_fifo_keep),
+      .i_host_fifo_last  (host_fifo_last),
+      .o_host_fifo_pop   (host_fifo_pop),
+      .o_app_tvalid      (o_app_tvalid),
+      .i_app_tready      (i_app_tready),
+      .o_app_tdata       (o_app_tdata),
+      .o_app_tkeep       (o_app_tkeep),
+      .o_app_tlast       (o_app_tlast),
+      .o_app_tuser       (o_app_tuser),
+      .o_host_rx_tvalid  (o_host_rx_tvalid),
+      .i_host_rx_tready  (i_host_rx_tready),
+      .o_host_rx_tdata   (o_host_rx_tdata),
+      .o_host_rx_tkeep   (o_host_rx_tkeep),
+      .o_host_rx_tlast   (o_host_rx_tlast)
   );
 
   // CONNECTION STATE
