@@ -381,7 +381,9 @@ write to an empty FIFO bypasses.
   A segment is admitted at beat 2 when the registered room shows at most 161
   words used (room for a largest frame) and fewer than 32 segments held. The
   count runs from admission until prg_oe_rxout retires the segment, so it
-  covers the output stage too. A segment without payload stores nothing.
+  covers the output stage too. A delivered segment retires when its last
+  beat leaves and a discarded one when its last word is popped, and two can
+  retire in one cycle. A segment without payload stores nothing.
   Payload word j is bytes 6 to 15 of beat 3 + j and bytes 0 to 5 of beat
   4 + j, and a beat that completes two words writes the second in the next
   cycle, which the next frame leaves free.
