@@ -7,7 +7,7 @@ PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress
 
 .PHONY: pnr pnr-units pnr-report pnr-cross gls gls-sdf-slow gls-sdf-fast pnr-default-place
 
-# make -j2 pnr lays out two units at a time. Detailed routing of prg_ledger and prg_oot takes
+# make -j2 pnr lays out two units at a time; NUM_CORES sets the threads of each layout (2 unless given). Detailed routing of prg_ledger and prg_oot takes
 # up to 8.1 and 7.2 GB.
 pnr: pnr-units
 	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
@@ -33,7 +33,7 @@ gls-sdf-slow gls-sdf-fast: gls-sdf-%:
 	python3 dv/gls.py --units $(PNR_BUILD) --sdf $* --build $(BUILD)/gls-sdf-$*
 
 pnr-default-place:
-	NUM_CORES=2 syn/pnr.sh $(PNR_DEFAULT_BUILD) default place
+	NUM_CORES=$${NUM_CORES:-2} syn/pnr.sh $(PNR_DEFAULT_BUILD) default place
 	syn/pnr.sh $(PNR_DEFAULT_BUILD) default run RUN_SCRIPT=$(CURDIR)/syn/place_report.tcl \
 	  RUN_LOG_NAME_STEM=prg_place_report
 
