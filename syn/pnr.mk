@@ -7,8 +7,8 @@ PNR_UNITS = prg_ingress prg_ref prg_check prg_oot prg_ledger prg_rate prg_egress
 
 .PHONY: pnr pnr-units pnr-report pnr-cross gls gls-sdf-slow gls-sdf-fast pnr-default-place
 
-# make -j2 pnr lays out two units at a time; NUM_CORES sets the threads of each layout (2 unless given). Detailed routing of prg_ledger and prg_oot takes
-# up to 8.1 and 7.2 GB.
+# make -j2 pnr lays out two units at a time; NUM_CORES sets the threads of each layout (2 unless
+# given). Detailed routing of prg_ledger and prg_oot takes up to 8.1 and 7.2 GB.
 pnr: pnr-units
 	syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)
 	syn/pnr_cross.py $(PNR_BUILD) $(PNR_UNITS)
