@@ -23,10 +23,12 @@ OPEN. Window scaling is supported. TCP options, timestamps and SACK are not,
 so software must not negotiate timestamps or SACK. There is no congestion
 window, so sending is bounded only by the peer's advertised window.
 
-This version builds the main path: message input, speculative transmit with
-verdicts, frames, pure ACKs, host frames, receive and delivery of in-order
-data, ACK processing and the peer's window. The section "Not in this version"
-lists what the next version adds.
+The engine sends messages, acknowledges and delivers received data,
+retransmits on duplicate ACKs and on its retransmission timer, probes a closed
+window, and handles the peer's RST, SYN and FIN. Software opens, drains,
+aborts and reopens connections with commands. Every generation of a
+connection is kept apart from the next, so an old verdict, ACK or frame end
+never acts on a reopened connection.
 
 Parameters
 ----------
@@ -230,7 +232,8 @@ counters:
      - Counter
    * - length 0 or over 256
      - MSG_DROP_LENGTH
-   * - connection at or above CONNECTIONS, or not established
+   * - connection at or above CONNECTIONS, or not established (a draining
+       connection takes no new messages)
      - MSG_DROP_CONN
    * - no room: fewer than 16 free words (256 bytes) or no free descriptor
        in the connection's send buffer
@@ -256,6 +259,10 @@ happens, and its beats are discarded up to and including the next beat with
      - MSG_DROP_SHORT
    * - no ``tlast`` on the expected last beat (long)
      - MSG_DROP_LONG
+
+A message whose connection closes (see Connection lifecycle) after its first
+beat and before its last beat is dropped the same way and counted in
+MSG_DROP_CONN.
 
 A message whose last beat arrives without a drop is accepted (MSG_ACCEPTED).
 The first beat after a dropped message's discarded beats is a new first beat.
@@ -310,14 +317,17 @@ Outcomes for one speculative message:
        and the message stays queued at the head of its connection until its
        verdict arrives
    * - pass, after a late abort
-     - the message is sent again as an ordinary message
+     - the message is sent again as an ordinary message (LATE_PASS, counted at
+       its grant)
    * - cancel, after a late abort
-     - the message is discarded (MSG_CANCELLED)
+     - the message is discarded (MSG_CANCELLED and LATE_CANCEL)
 
 A speculative message holds one of the VERDICTS entries from its first beat
 until both its verdict has been transferred and the message is done: its
-frame ended good, it was discarded, or it was dropped (at its first beat, or
-later, once its frame if any has ended). ``o_msg_tready`` is low while all
+frame ended good, it was discarded, it was dropped (at its first beat, or
+later, once its frame if any has ended), or its connection closed. A verdict
+for a message of a closed connection is still transferred and counted, and
+then has no effect. ``o_msg_tready`` is low while all
 entries are held.
 
 A frame is granted at the latest three cycles before its first beat, so a
@@ -409,8 +419,8 @@ Every frame of a connection has a 54-byte header, then the payload:
 
 MAC addresses are 48-bit register values whose bits [47:40] go first on the
 wire. The frame has 54 + L bytes, and ``tkeep`` of its last beat marks them.
-The MAC adds padding and the FCS. A pure ACK frame is the header alone, 54
-bytes in four beats. The abort mark is ``o_mac_tx_tuser`` on the last beat
+The MAC adds padding and the FCS. A pure ACK frame and a window probe are
+the header alone, 54 bytes in four beats, with flags 0x10. The abort mark is ``o_mac_tx_tuser`` on the last beat
 of a frame. It is zero on every other beat and on every frame that is not
 aborted.
 
@@ -470,11 +480,16 @@ Transmit scheduling
 -------------------
 
 A connection presents at most one frame at a time, chosen by this priority:
-a new message, then a pure ACK.
+a retransmission, a new message, a window probe, then a pure ACK. A connection
+that is established or draining is live, and only a live connection presents
+frames.
+
+A retransmission is eligible when the connection is live, has no unresolved
+frame, and has a message to resend (see Retransmission).
 
 A new message is eligible when all of these hold:
 
-* the connection is established and has no unresolved frame;
+* the connection is live and has no unresolved frame;
 * the message is the oldest unsent message of the connection;
 * its start time has come (the first beat cannot be earlier than stated in
   the timing model);
@@ -482,7 +497,10 @@ A new message is eligible when all of these hold:
   known and no frame of it has ended with the abort mark;
 * the peer's window holds it: snd_gnt + L - snd_una ≤ snd_wnd.
 
-A pure ACK is eligible when the connection is established, has its pending
+A window probe is eligible when the connection is live, has no unresolved
+frame and has a probe requested (see Window probes).
+
+A pure ACK is eligible when the connection is live, has its pending
 ACK set, has no frame between its grant and its end, and no new message of it
 is eligible. A frame in flight carries the acknowledgement itself, and a
 second ACK with the same number would count at the peer as a duplicate ACK,
@@ -524,6 +542,71 @@ nothing, because the peer never sees it. So a segment accepted while a frame
 is on the wire keeps the ACK pending, and the next frame of the connection,
 or a pure ACK, carries the newer number.
 
+Retransmission
+--------------
+
+Retransmission resends whole messages from the send buffer, each with the
+sequence number it was first sent with and the current rcv_nxt as its
+acknowledgement number. Only messages whose frame ended good are resent, so a
+retransmission never carries a speculative message without a pass, a
+cancelled message or a dropped one. A retransmission frame changes no
+sequence field. It clears the pending ACK like any other frame.
+
+Each live connection has a retransmission timer. It counts ticks, and a tick
+is every cycle in which TIME[7:0] is 0xFF (every 256 cycles). The timeout is
+RETRANSMIT_TIMEOUT shifted left by the connection's backoff, at most 65,535
+ticks, and a timer expires in the tick that brings it to zero. So a timer
+started with T ticks expires between 256 (T - 1) + 1 and 256 T cycles after its
+start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Timer
+   * - a message frame ends good while the timer is stopped
+     - started
+   * - an ACK advances snd_una
+     - backoff and retries become 0; restarted if snd_una ≠ snd_nxt, else
+       stopped unless a probe is wanted
+   * - expiry with snd_una ≠ snd_nxt
+     - retries + 1; if retries then exceeds RETRY_LIMIT the connection fails,
+       otherwise a go-back starts, backoff becomes min(backoff + 1,
+       BACKOFF_LIMIT) and the timer restarts (TIMEOUTS)
+   * - a window probe is wanted while the timer is stopped
+     - started
+   * - expiry with snd_una = snd_nxt and a probe wanted
+     - a probe is requested, backoff becomes min(backoff + 1, BACKOFF_LIMIT)
+       and the timer restarts; retries are not counted
+   * - the connection closes or is opened
+     - stopped; backoff and retries become 0
+
+Go-back. At an expiry the recover point becomes snd_nxt. The engine then
+resends, in message order, every message that ended good and is not wholly
+acknowledged, from the message that holds snd_una up to the recover point.
+A message that an ACK covers before its retransmission is granted is
+skipped. New messages, probes and pure ACKs of the connection can be sent
+while a go-back is in progress, after the retransmissions before them. A
+go-back is in progress while snd_una is below the recover point, and a
+further expiry starts it again from snd_una.
+
+Fast retransmission. The third duplicate ACK (see Receive) resends the message
+that holds snd_una once (FAST_RETRANSMITS), unless a go-back is in progress.
+No other fast retransmission starts until an ACK advances snd_una, and such
+an ACK withdraws a fast retransmission that has not yet been granted.
+
+Window probes
+-------------
+
+A live connection wants a probe when nothing is outstanding (snd_una =
+snd_nxt = snd_gnt), no frame of it is unresolved, and its oldest unsent
+message is complete and does not fit the peer's window. The message waits, and
+at each expiry of the timer a probe is sent: a frame without payload and with
+sequence number snd_una - 1 (TX_PROBE_FRAMES). The peer answers it with an
+ACK that carries its current window, and the window update reopens sending.
+A connection stops wanting a probe as soon as its head message fits or
+nothing is queued.
+
 Receive
 -------
 
@@ -536,7 +619,7 @@ it goes whole to the host receive stream:
   clear and fragment offset zero, and an IP total length from 40 to 1,500;
 * TCP data offset 5 (no options);
 * source IP, source port and destination port equal to the remote IP, remote
-  port and local port of an established connection.
+  port and local port of a live connection.
 
 Bytes of the frame beyond the IP total length are padding and are ignored.
 The classification is made before the frame's end is known, so a segment
@@ -614,9 +697,143 @@ rcv_nxt, snd_una, snd_wnd and the pending ACK is visible to the transmit
 scheduler at most five cycles after the frame's last beat. Out-of-order segments are
 not kept. The pending ACK they set sends a duplicate ACK at once, so that the
 peer retransmits. Each delivered segment is one packet on the app stream,
-with the connection in ``o_app_tuser`` and ``tlast`` on its last beat. In
-this version a segment with SYN or RST set is discarded without effect, and a
-FIN is not acknowledged (its data is treated as above).
+with the connection in ``o_app_tuser`` and ``tlast`` on its last beat.
+
+RST, SYN and FIN
+~~~~~~~~~~~~~~~~
+
+A good segment with RST or SYN set is handled as RFC 5961 describes, before
+and instead of the two steps above. With W the connection's RCV_WINDOW field
+(as written, unscaled):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Outcome
+   * - RST, SEG.SEQ = rcv_nxt
+     - the connection is reset (RX_RESETS, IRQ_STATUS bit 5, see Connection
+       lifecycle)
+   * - RST, 0 < SEG.SEQ - rcv_nxt < W (modulo 2^32)
+     - challenge ACK: the pending ACK is set (RX_CHALLENGES)
+   * - RST, any other SEG.SEQ
+     - no effect
+   * - SYN without RST, any SEG.SEQ
+     - challenge ACK: the pending ACK is set (RX_CHALLENGES)
+
+A FIN is in order when the segment is delivered or has no payload and
+SEG.SEQ = rcv_nxt, so that its payload ends at the new rcv_nxt. An in-order
+FIN advances rcv_nxt by one more, sets the pending ACK, sets FIN received in
+the connection's STATE register and raises IRQ_STATUS bit 7 (RX_FINS). A FIN
+that is not in order is handled as the data table says, so a retransmitted FIN
+is wholly old and answered with an ACK. After a FIN the connection can still
+send. Payload of later segments is never delivered, and such a segment sets
+the pending ACK.
+
+Duplicate ACKs
+~~~~~~~~~~~~~~
+
+A good segment is a duplicate ACK when it has ACK set and no SYN, FIN or RST,
+carries no payload, SEG.ACK = snd_una, its window shifted by the peer scale
+equals snd_wnd, and snd_una ≠ snd_nxt (DUP_ACKS). The count is cleared by
+every ACK that advances snd_una, and saturates at three. The third duplicate
+ACK starts a fast retransmission (see Retransmission).
+
+Receive errors
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Outcome
+     - Counters
+   * - FCS mark set
+     - a segment is discarded; a host frame is forwarded unchanged
+     - RX_BAD_FCS
+   * - IP header or TCP checksum wrong
+     - segment discarded
+     - RX_BAD_CHECKSUM
+   * - segment whose frame ends before its IP total length
+     - discarded
+     - RX_BAD_CHECKSUM and RX_TRUNCATED
+   * - frame longer than 95 beats (1,520 bytes)
+     - a segment is discarded; a host frame is cut after its 95th beat
+     - RX_OVERSIZE, and RX_BAD_CHECKSUM for a segment
+   * - IHL other than 5, a fragment, TCP options, any other protocol or
+       address
+     - forwarded whole to the host stream
+     - RX_HOST_FRAMES
+   * - no room in its FIFO (see above)
+     - dropped whole
+     - RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM
+
+A discarded segment has no effect on the connection.
+
+Connection lifecycle
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Value
+     - Meaning
+   * - closed
+     - 0
+     - after reset, after ABORT, and after a drain has ended
+   * - established
+     - 1
+     - opened; takes messages, sends, receives
+   * - draining
+     - 2
+     - takes no new messages; sends and resends the messages it holds and
+       keeps receiving
+   * - reset
+     - 3
+     - closed by a RST from the peer
+   * - failed
+     - 4
+     - closed because the retry limit was passed
+
+A connection is live while it is established or draining, and only a live
+connection takes part in sending and receiving. Segments of a connection that
+is not live go to the host stream.
+
+Software moves a connection with commands. OPEN makes a closed, reset or
+failed connection established with a generation one higher. DRAIN makes an
+established connection draining. A draining connection is closed once its
+send buffer holds no message, that is once every message it accepted is
+acknowledged or cancelled, and IRQ_STATUS bit 4 is raised. A draining
+connection that passes the retry limit fails instead. ABORT closes an
+established or draining connection at once.
+
+A close is the change from live to closed, reset or failed. At a close:
+
+* every message the connection holds, sent or not, is discarded and counted
+  by the reason (MSG_DISCARDED_ABORT, MSG_DISCARDED_RESET or
+  MSG_DISCARDED_FAILED);
+* a frame of the connection that is granted or on the MAC stream is sent
+  whole and ends with the abort mark;
+* a message in progress on the input is dropped (MSG_DROP_CONN);
+* the verdicts of its speculative messages are still taken in order and then
+  have no effect;
+* the timer stops, and the pending ACK, duplicate ACK count, FIN received and
+  probe are cleared.
+
+A reset raises IRQ_STATUS bit 5 and a failure bit 6. The sequence fields keep
+their values until the next OPEN, so software can read where the connection
+stopped.
+
+Every accepted message ends in exactly one of these states, each counted:
+acknowledged (MSG_ACKED), cancelled (MSG_CANCELLED) or discarded at a close
+(by reason). A message counts as acknowledged when the send buffer releases
+it, a few cycles after the ACK that covers it (one message per cycle). A
+message covered by an ACK but not yet released when its connection closes
+counts as discarded, so MSG_ACCEPTED equals the sum of the end-state counters
+and the messages still held. A frame end, message
+end, verdict or segment of an earlier generation never changes a connection
+that has been opened again.
 
 Where requests meet
 -------------------
@@ -646,10 +863,33 @@ Where requests meet
        rcv_nxt
    * - OPEN of c and a message for c
      - a first beat is checked against the state before the OPEN
-   * - OPEN of c while c is not closed
+   * - OPEN of c while c is live (established or draining)
      - refused with SLVERR
    * - a first beat and a verdict for it
      - the verdict is transferred in the next cycle at the earliest
+   * - the retransmission timer of c expires in the cycle in which an ACK of
+       c that advances snd_una is applied
+     - the ACK wins: the timer restarts, or stops if nothing is outstanding,
+       and the expiry has no effect
+   * - the third duplicate ACK of c while a go-back of c is in progress
+     - no fast retransmission; the go-back resends the message at snd_una
+   * - an ACK that advances snd_una past a message waiting to be resent
+     - the message is not resent; a fast retransmission not yet granted is
+       withdrawn
+   * - a cancel verdict of c's message in the cycle in which an ACK of c's
+       previous message is applied
+     - both take effect; the cancel discards the message (or aborts its
+       frame), and the ACK advances snd_una
+   * - a close of c (abort, reset, failure, end of drain) while a frame of c
+       is granted or on the MAC stream
+     - the frame is sent whole and ends with the abort mark
+   * - a close of c and a message for c in progress
+     - the message is dropped (MSG_DROP_CONN), its beats discarded up to its
+       last beat
+   * - a command and a segment or timer event for the same connection in one
+       cycle
+     - the command goes first; an event for a connection that the command
+       closed has no effect
 
 Registers
 ---------
@@ -707,11 +947,23 @@ after its AR handshake, and RVALID is first asserted in the cycle after that.
      - TIME
      - RO
      - [15:0] cycle counter, zero in the first cycle after reset
+   * - 0x028
+     - RETRANSMIT_TIMEOUT
+     - RW
+     - [15:0] first timeout in ticks of 256 cycles, 0 taken as 1; 1,406
+       (about 1 ms)
+   * - 0x02C
+     - RETRANSMIT_LIMITS
+     - RW
+     - [3:0] BACKOFF_LIMIT, doublings of the timeout at most, 6; [11:8]
+       RETRY_LIMIT, expiries without an advancing ACK before the connection
+       fails, 8
    * - 0x030
      - IRQ_STATUS
      - RW1C
      - [0] message dropped, [1] late verdict, [2] receive frame dropped for
-       room, [3] receive checksum or FCS error; 0
+       room, [3] receive error (checksum, FCS, truncated or oversize), [4]
+       drain ended, [5] peer reset, [6] connection failed, [7] peer FIN; 0
    * - 0x034
      - IRQ_ENABLE
      - RW
@@ -740,12 +992,20 @@ Commands:
    * - 1
      - OPEN
      - refused with SLVERR unless the connection is below CONNECTIONS and
-       closed; otherwise the connection becomes established with its setup
+       not live; otherwise the connection becomes established with its setup
        registers, its generation is incremented, and its send buffer is
        emptied
    * - 2
      - COUNTER_CLEAR
      - every counter becomes zero
+   * - 3
+     - DRAIN
+     - refused with SLVERR unless the connection is established; otherwise
+       it becomes draining
+   * - 4
+     - ABORT
+     - refused with SLVERR unless the connection is live; otherwise it
+       closes at once
    * - other
      - 
      - SLVERR, no effect
@@ -753,7 +1013,9 @@ Commands:
 At OPEN, snd_una, snd_gnt and snd_nxt become SND_START, rcv_nxt becomes
 RCV_START, snd_wnd becomes the window field shifted by the scale, SND.WL1
 becomes RCV_START - 1 and SND.WL2 becomes SND_START, so the first segment from
-the peer updates the window. The pending ACK is clear.
+the peer updates the window. The pending ACK, FIN received, the duplicate ACK
+count, retries and backoff are clear, and the timer is stopped. A command
+takes effect in the cycle in which its BVALID is first asserted.
 
 An interrupt status bit is set by its event and cleared by writing one to it.
 The clear takes effect at the clock edge that starts the write's BVALID cycle,
@@ -772,8 +1034,9 @@ Connection registers
    * - 0x00
      - STATE
      - RO
-     - [2:0] state (0 closed, 1 established), [5:4] generation, [8] pending
-       ACK
+     - [2:0] state (see Connection lifecycle), [5:4] generation, [8]
+       pending ACK, [9] FIN received, [10] go-back in progress, [11] probe
+       wanted, [13:12] duplicate ACK count, [19:16] retries, [23:20] backoff
    * - 0x04
      - REMOTE_MAC_HI
      - RW
@@ -828,15 +1091,23 @@ Connection registers
      - SND_WND
      - RO
      - live value, scaled
+   * - 0x38
+     - TIMER
+     - RO
+     - [15:0] ticks left, [16] running
+   * - 0x3C
+     - RECOVER
+     - RO
+     - recover point of the last go-back
 
 The setup registers (0x04 to 0x20) reset to zero. A write to them answers
 SLVERR and changes nothing while the connection is not closed, also when no
-strobe is set. The live fields (0x24 to 0x34) of a connection that has not
+strobe is set. The live fields (0x24 to 0x3C) of a connection that has not
 been opened since reset are undefined.
 
 LOCAL_MAC_HI, LOCAL_MAC_LO, LOCAL_IP and IP_CONFIG go into frame headers
 whose checksum parts are prepared up to two cycles ahead, so software must not
-write them while any connection is established. A frame sent during such a
+write them while any connection is live. A frame sent during such a
 write can carry a header that disagrees with its checksum.
 
 Counters
@@ -891,6 +1162,29 @@ before its BVALID is lost, and events from the BVALID cycle on are counted.
    * - 27
      - ACKS
      - segments whose ACK advanced snd_una
+   * - 28
+     - MSG_ACKED
+     - accepted messages released after their ACK
+   * - 29-31
+     - MSG_DISCARDED_ABORT, MSG_DISCARDED_RESET, MSG_DISCARDED_FAILED
+     - accepted messages discarded at a close, by reason
+   * - 32, 33
+     - LATE_PASS, LATE_CANCEL
+     - messages aborted for a late verdict, then granted after a pass or
+       discarded after a cancel
+   * - 34, 35
+     - TX_RETRANSMIT_FRAMES, TX_PROBE_FRAMES
+     - frames sent, by kind (not counted in 12 or 13)
+   * - 36-38
+     - DUP_ACKS, FAST_RETRANSMITS, TIMEOUTS
+     - duplicate ACKs, fast retransmissions started, expiries with data
+       outstanding
+   * - 39-41
+     - RX_RESETS, RX_CHALLENGES, RX_FINS
+     - connections reset by the peer, challenge ACKs, in-order FINs
+   * - 42, 43
+     - RX_TRUNCATED, RX_OVERSIZE
+     - segments ending before their IP total length, frames over 95 beats
 
 Reset
 -----
@@ -905,14 +1199,10 @@ first beat on the MAC receive input after reset is taken as the first beat of
 a frame, so the rest of a frame that reset cut off is classified like any
 other frame and normally reaches the host stream.
 
-Not in this version
--------------------
+Limits
+------
 
-The next version adds, in the same units: retransmission (fast retransmit
-after three duplicate ACKs and go-back on the retransmission timer with
-backoff), zero-window probes, the connection lifecycle (drain, abort, peer
-reset, failure, reopen with a new generation), RST, SYN and FIN handling,
-the receive error outcomes (truncated and over-long frames, frames larger
-than a FIFO), and their counters and interrupts. Until then, a connection
-whose frame is lost is not recovered by the engine, and a connection stays
-established until reset.
+The engine keeps no out-of-order segments, has no congestion window and sends
+no SYN or FIN of its own. Software opens a connection through the host
+streams, and after a drain or an abort it can close the connection there with
+the sequence numbers that the connection registers show.

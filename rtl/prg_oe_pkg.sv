@@ -30,6 +30,11 @@ package prg_oe_pkg;
   localparam int unsigned VERDICT_INDEX_W = $clog2(VERDICTS);
   localparam int unsigned GENERATION_W = 2;
   localparam int unsigned TIME_W = 16;
+  localparam int unsigned TICK_W = 8;  // a timer tick every 2^TICK_W cycles
+  localparam int unsigned TIMER_W = 16;  // ticks
+  localparam int unsigned BACKOFF_W = 4;
+  localparam int unsigned RETRY_W = 4;
+  localparam int unsigned DUP_COUNT_W = 2;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned WINDOW_W = 16;
   localparam int unsigned SCALE_W = 4;
@@ -111,6 +116,21 @@ package prg_oe_pkg;
     CONN_FAILED      = 3'd4
   } conn_state_e;
 
+  // Reason a live connection closed
+  typedef enum logic [1:0] {
+    CLOSE_ABORT   = 2'd0,
+    CLOSE_RESET   = 2'd1,
+    CLOSE_FAILED  = 2'd2,
+    CLOSE_DRAINED = 2'd3
+  } close_reason_e;
+
+  // Connection commands from the registers
+  typedef enum logic [1:0] {
+    CONN_COMMAND_OPEN  = 2'd0,
+    CONN_COMMAND_DRAIN = 2'd1,
+    CONN_COMMAND_ABORT = 2'd2
+  } conn_command_e;
+
   // VERDICT TABLE ENTRY STATES
   typedef enum logic [1:0] {
     VERDICT_FREE    = 2'd0,
@@ -152,6 +172,17 @@ package prg_oe_pkg;
     logic [GENERATION_W-1:0]    generation;
   } msg_head_t;
 
+  // Next message of a connection to resend, presented by txbuf
+  typedef struct packed {
+    logic                     valid;
+    logic [DESC_INDEX_W-1:0]  desc;
+    logic [WORD_OFFSET_W-1:0] word_offset;
+    logic [LENGTH_W-1:0]      length;
+    logic [SUM_W-1:0]         sum;
+    logic [SEQ_W-1:0]         seq;          // sequence number of its first send
+    logic [GENERATION_W-1:0]  generation;
+  } retx_head_t;
+
   // Scheduler grant, captured in the arbitration cycle
   typedef struct packed {
     frame_kind_e                kind;
@@ -167,6 +198,7 @@ package prg_oe_pkg;
     logic [SEQ_W-1:0]           seq;
     logic [SEQ_W-1:0]           ack;
     logic [GENERATION_W-1:0]    generation;
+    logic                       killed;       // its connection closed after the grant
   } grant_t;
 
   // Grant event to the send buffer and the connection table, with the grant register load
@@ -203,6 +235,8 @@ package prg_oe_pkg;
     logic                       spec;
     logic [VERDICT_INDEX_W-1:0] vidx;
     logic                       dropped;
+    logic                       late;        // a frame of it was aborted for a late verdict
+    logic [GENERATION_W-1:0]    generation;
   } discard_t;
 
   // Send-buffer release after an ACK
@@ -232,14 +266,22 @@ package prg_oe_pkg;
     logic [PAYLOAD_LENGTH_W-1:0] bytes;    // bytes delivered after the trim
   } rx_decision_t;
 
-  // Connection open command with its setup fields
+  // Connection command, with the setup fields that OPEN loads
   typedef struct packed {
+    conn_command_e       kind;
     logic [CONN_W-1:0]   conn;
     logic [SEQ_W-1:0]    snd_nxt;
     logic [SEQ_W-1:0]    rcv_nxt;
     logic [WINDOW_W-1:0] snd_window;
     logic [SCALE_W-1:0]  snd_scale;
-  } open_t;
+  } conn_command_t;
+
+  // Retransmission timer settings
+  typedef struct packed {
+    logic [TIMER_W-1:0]   timeout;        // ticks, 0 taken as 1
+    logic [BACKOFF_W-1:0] backoff_limit;
+    logic [RETRY_W-1:0]   retry_limit;
+  } timer_config_t;
 
   // Per-connection fields read by the scheduler and the registers
   typedef struct packed {
@@ -249,8 +291,17 @@ package prg_oe_pkg;
     logic [SEQ_W-1:0]        snd_gnt;
     logic [SEQ_W-1:0]        snd_nxt;
     logic [SEQ_W-1:0]        rcv_nxt;
-    logic [SEQ_W-1:0]        snd_wnd;      // scaled
+    logic [SEQ_W-1:0]        snd_wnd;        // scaled
     logic                    pending_ack;
+    logic                    fin_received;
+    logic                    go_back;        // snd_una below the recover point
+    logic                    probe;          // window probe requested
+    logic [DUP_COUNT_W-1:0]  dup_count;
+    logic [RETRY_W-1:0]      retries;
+    logic [BACKOFF_W-1:0]    backoff;
+    logic                    timer_running;
+    logic [TIMER_W-1:0]      timer_ticks;
+    logic [SEQ_W-1:0]        recover;
   } conn_view_t;
 
   // Static fields of one connection, held in the registers
@@ -276,9 +327,17 @@ package prg_oe_pkg;
   } txin_events_t;
 
   typedef struct packed {
+    logic [CONN_W:0]       acked;           // messages released after their ACK this cycle
+    logic [DESC_INDEX_W:0] discarded;       // messages discarded at one close
+    close_reason_e         discard_reason;
+  } txbuf_events_t;
+
+  typedef struct packed {
     logic cancelled;     // speculative message discarded by a cancel verdict
     logic dropped_head;  // dropped message discarded before any frame
     logic late_verdict;  // speculative frame ended by a missing verdict
+    logic late_pass;     // late-aborted message granted after its pass
+    logic late_cancel;   // late-aborted message discarded after its cancel
   } sched_events_t;
 
   typedef struct packed {
@@ -286,6 +345,8 @@ package prg_oe_pkg;
     logic ack_frame;
     logic host_frame;
     logic aborted_frame;
+    logic retransmit_frame;
+    logic probe_frame;
   } txframe_events_t;
 
   typedef struct packed {
@@ -296,14 +357,24 @@ package prg_oe_pkg;
     logic drop_host_room;
     logic bad_checksum;
     logic bad_fcs;
+    logic truncated;
+    logic oversize;
   } rxparse_events_t;
 
   typedef struct packed {
-    logic delivered;     // in-order segment with new bytes
-    logic trimmed;       // segment that started before rcv_nxt
+    logic delivered;        // in-order segment with new bytes
+    logic trimmed;          // segment that started before rcv_nxt
     logic out_of_order;
     logic old_segment;
-    logic acked;         // ACK that advanced snd_una
+    logic acked;            // ACK that advanced snd_una
+    logic dup_ack;
+    logic fast_retransmit;  // started by a third duplicate ACK
+    logic timeout;          // expiry with data outstanding
+    logic peer_reset;       // RST at rcv_nxt
+    logic challenge;        // challenge ACK for a RST or SYN
+    logic fin;              // in-order FIN
+    logic drained;          // a drain ended
+    logic failed;           // retry limit passed
   } conn_events_t;
 
   // REGISTER MAP
@@ -319,6 +390,8 @@ package prg_oe_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_IP_CONFIG = 12'h01C;
   localparam logic [CSR_ADDR_W-1:0] REG_VERDICT_LATENCY = 12'h020;
   localparam logic [CSR_ADDR_W-1:0] REG_TIME = 12'h024;
+  localparam logic [CSR_ADDR_W-1:0] REG_RETRANSMIT_TIMEOUT = 12'h028;
+  localparam logic [CSR_ADDR_W-1:0] REG_RETRANSMIT_LIMITS = 12'h02C;
   localparam logic [CSR_ADDR_W-1:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [CSR_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [CSR_ADDR_W-1:0] REG_COMMAND = 12'h040;
@@ -341,10 +414,32 @@ package prg_oe_pkg;
   localparam logic [3:0] CONN_REG_SND_GNT = 4'hB;
   localparam logic [3:0] CONN_REG_RCV_NXT = 4'hC;
   localparam logic [3:0] CONN_REG_SND_WND = 4'hD;
+  localparam logic [3:0] CONN_REG_TIMER = 4'hE;
+  localparam logic [3:0] CONN_REG_RECOVER = 4'hF;
+
+  // Field positions of RETRANSMIT_LIMITS and of a connection's STATE register
+  localparam int unsigned LIMITS_BACKOFF_LSB = 0;
+  localparam int unsigned LIMITS_RETRY_LSB = 8;
+  localparam int unsigned STATE_GENERATION_LSB = 4;
+  localparam int unsigned STATE_PENDING_BIT = 8;
+  localparam int unsigned STATE_FIN_BIT = 9;
+  localparam int unsigned STATE_GO_BACK_BIT = 10;
+  localparam int unsigned STATE_PROBE_BIT = 11;
+  localparam int unsigned STATE_DUP_COUNT_LSB = 12;
+  localparam int unsigned STATE_RETRIES_LSB = 16;
+  localparam int unsigned STATE_BACKOFF_LSB = 20;
+  localparam int unsigned TIMER_RUNNING_BIT = 16;
+
+  // Reset values of the timer settings
+  localparam logic [TIMER_W-1:0] RETRANSMIT_TIMEOUT_RESET = 16'd1406;  // about 1 ms
+  localparam logic [BACKOFF_W-1:0] BACKOFF_LIMIT_RESET = 4'd6;
+  localparam logic [RETRY_W-1:0] RETRY_LIMIT_RESET = 4'd8;
 
   // Commands
   localparam logic [3:0] COMMAND_OPEN = 4'd1;
   localparam logic [3:0] COMMAND_COUNTER_CLEAR = 4'd2;
+  localparam logic [3:0] COMMAND_DRAIN = 4'd3;
+  localparam logic [3:0] COMMAND_ABORT = 4'd4;
 
   // Counters, word index from REG_COUNTER_BASE
   typedef enum logic [5:0] {
@@ -375,16 +470,36 @@ package prg_oe_pkg;
     COUNT_RX_TRIMMED        = 6'd24,
     COUNT_RX_OUT_OF_ORDER   = 6'd25,
     COUNT_RX_OLD            = 6'd26,
-    COUNT_ACKS              = 6'd27
+    COUNT_ACKS              = 6'd27,
+    COUNT_MSG_ACKED         = 6'd28,
+    COUNT_DISCARDED_ABORT   = 6'd29,
+    COUNT_DISCARDED_RESET   = 6'd30,
+    COUNT_DISCARDED_FAILED  = 6'd31,
+    COUNT_LATE_PASS         = 6'd32,
+    COUNT_LATE_CANCEL       = 6'd33,
+    COUNT_TX_RETRANSMIT     = 6'd34,
+    COUNT_TX_PROBE          = 6'd35,
+    COUNT_DUP_ACKS          = 6'd36,
+    COUNT_FAST_RETRANSMITS  = 6'd37,
+    COUNT_TIMEOUTS          = 6'd38,
+    COUNT_RX_RESETS         = 6'd39,
+    COUNT_RX_CHALLENGES     = 6'd40,
+    COUNT_RX_FINS           = 6'd41,
+    COUNT_RX_TRUNCATED      = 6'd42,
+    COUNT_RX_OVERSIZE       = 6'd43
   } counter_e;
-  localparam int unsigned COUNTERS = 28;
+  localparam int unsigned COUNTERS = 44;
 
   // Interrupt status bits
   localparam int unsigned IRQ_MSG_DROP = 0;
   localparam int unsigned IRQ_LATE_VERDICT = 1;
   localparam int unsigned IRQ_RX_DROP = 2;
   localparam int unsigned IRQ_RX_ERROR = 3;
-  localparam int unsigned IRQ_BITS = 4;
+  localparam int unsigned IRQ_DRAINED = 4;
+  localparam int unsigned IRQ_PEER_RESET = 5;
+  localparam int unsigned IRQ_FAILED = 6;
+  localparam int unsigned IRQ_PEER_FIN = 7;
+  localparam int unsigned IRQ_BITS = 8;
 
   // Ones' complement add of two 16-bit words with the end-around carry
   function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);

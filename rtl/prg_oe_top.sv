@@ -1,4 +1,4 @@
-// Order-entry TCP engine: message transmit with speculative start, receive and registers.
+// Order-entry TCP engine: speculative message transmit, retransmission, receive and registers.
 module prg_oe_top
   import prg_oe_pkg::*;
 #(
@@ -98,8 +98,19 @@ module prg_oe_top
   conn_view_t                          conn_view         [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] conn_room;
   logic            [  CONNECTIONS-1:0] conn_established;
+  logic            [  CONNECTIONS-1:0] conn_live;
+  logic                                command_valid;
+  conn_command_t                       command;
   logic                                open_valid;
-  open_t                               open_command;
+  timer_config_t                       timer_config;
+
+  // Connection closes and retransmission
+  logic            [  CONNECTIONS-1:0] close;
+  close_reason_e                       close_reason      [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] retransmit_start;
+  logic            [  CONNECTIONS-1:0] retransmit_single;
+  retx_head_t                          retx_head         [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] conn_empty;
 
   // Message path
   logic                                start_valid;
@@ -152,6 +163,7 @@ module prg_oe_top
 
   // Event counts
   txin_events_t                        txin_events;
+  txbuf_events_t                       txbuf_events;
   sched_events_t                       sched_events;
   txframe_events_t                     txframe_events;
   rxparse_events_t                     rxparse_events;
@@ -164,9 +176,11 @@ module prg_oe_top
   // CONNECTION READY
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_ready
     assign conn_established[conn] = conn_view[conn].state == CONN_ESTABLISHED;
+    assign conn_live[conn] = conn_established[conn] || conn_view[conn].state == CONN_DRAINING;
   end
 
   assign o_conn_ready = conn_established & conn_room;
+  assign open_valid   = command_valid && command.kind == CONN_COMMAND_OPEN;
 
   // TRANSMIT
   prg_oe_txin #(
@@ -184,6 +198,8 @@ module prg_oe_top
       .i_verdict_pass    (i_verdict_pass),
       .i_conn_ready      (o_conn_ready),
       .i_conn_established(conn_established),
+      .i_conn_view       (conn_view),
+      .i_close           (close),
       .i_time            (time_count),
       .i_verdict_latency (verdict_latency),
       .o_start_valid     (start_valid),
@@ -224,7 +240,16 @@ module prg_oe_top
       .i_release_valid    (release_valid),
       .i_release          (release_bytes),
       .i_open_valid       (open_valid),
-      .i_open_conn        (open_command.conn),
+      .i_open_conn        (command.conn),
+      .i_open_seq         (command.snd_nxt),
+      .i_conn_view        (conn_view),
+      .i_close            (close),
+      .i_close_reason     (close_reason),
+      .i_retransmit_start (retransmit_start),
+      .i_retransmit_single(retransmit_single),
+      .o_retx_head        (retx_head),
+      .o_empty            (conn_empty),
+      .o_events           (txbuf_events),
       .i_read_valid       (read_valid),
       .i_read_conn        (read_conn),
       .i_read_word        (read_word),
@@ -237,8 +262,10 @@ module prg_oe_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_head             (head),
+      .i_retx_head        (retx_head),
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
+      .i_close            (close),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -268,6 +295,7 @@ module prg_oe_top
       .i_end_valid       (end_valid),
       .i_end             (msg_end),
       .i_verdict_state   (verdict_state),
+      .i_close           (close),
       .o_read_valid      (read_valid),
       .o_read_conn       (read_conn),
       .o_read_word       (read_word),
@@ -308,7 +336,7 @@ module prg_oe_top
       .i_local_mac       (local_mac),
       .i_local_ip        (local_ip),
       .i_conn_setup      (conn_setup),
-      .i_conn_open       (conn_established),
+      .i_conn_open       (conn_live),
       .o_summary_valid   (summary_valid),
       .o_summary         (summary),
       .o_app_fifo_valid  (app_fifo_valid),
@@ -362,8 +390,12 @@ module prg_oe_top
   ) u_conn (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_open_valid       (open_valid),
-      .i_open             (open_command),
+      .i_command_valid    (command_valid),
+      .i_command          (command),
+      .i_timer_config     (timer_config),
+      .i_time             (time_count),
+      .i_conn_setup       (conn_setup),
+      .i_txbuf_empty      (conn_empty),
       .i_grant_event_valid(grant_event_valid),
       .i_grant_event      (grant_event),
       .i_rollback_valid   (rollback_valid),
@@ -373,6 +405,10 @@ module prg_oe_top
       .i_summary_valid    (summary_valid),
       .i_summary          (summary),
       .o_conn_view        (conn_view),
+      .o_retransmit_start (retransmit_start),
+      .o_retransmit_single(retransmit_single),
+      .o_close            (close),
+      .o_close_reason     (close_reason),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -411,10 +447,12 @@ module prg_oe_top
       .o_ip_tos         (ip_tos),
       .o_verdict_latency(verdict_latency),
       .o_conn_setup     (conn_setup),
-      .o_open_valid     (open_valid),
-      .o_open           (open_command),
+      .o_command_valid  (command_valid),
+      .o_command        (command),
+      .o_timer_config   (timer_config),
       .i_conn_view      (conn_view),
       .i_txin_events    (txin_events),
+      .i_txbuf_events   (txbuf_events),
       .i_sched_events   (sched_events),
       .i_txframe_events (txframe_events),
       .i_rxparse_events (rxparse_events),
