@@ -552,12 +552,13 @@ retransmission never carries a speculative message without a pass, a
 cancelled message or a dropped one. A retransmission frame changes no
 sequence field. It clears the pending ACK like any other frame.
 
-Each live connection has a retransmission timer. It counts ticks, and a tick
-is every cycle in which TIME[7:0] is 0xFF (every 256 cycles). The timeout is
+Each live connection has a retransmission timer. It counts ticks, and the
+tick of connection c is every cycle in which TIME[7:0] equals c, so it comes
+every 256 cycles and no two connections tick in the same cycle. The timeout is
 RETRANSMIT_TIMEOUT shifted left by the connection's backoff, at most 65,535
 ticks, and a timer expires in the tick that brings it to zero. So a timer
-started with T ticks expires between 256 (T - 1) + 1 and 256 T cycles after its
-start.
+started with T ticks expires in its T-th tick after the start, between
+256 (T - 1) + 1 and 256 T cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -804,7 +805,8 @@ Software moves a connection with commands. OPEN makes a closed, reset or
 failed connection established with a generation one higher. DRAIN makes an
 established connection draining. A draining connection is closed once its
 send buffer holds no message, that is once every message it accepted is
-acknowledged or cancelled, and IRQ_STATUS bit 4 is raised. A draining
+acknowledged or cancelled. The close happens in the connection's first tick
+in which its send buffer is empty, and raises IRQ_STATUS bit 4. A draining
 connection that passes the retry limit fails instead. ABORT closes an
 established or draining connection at once.
 

@@ -396,6 +396,7 @@ module prg_oe_top
       .i_time             (time_count),
       .i_conn_setup       (conn_setup),
       .i_txbuf_empty      (conn_empty),
+      .i_head             (head),
       .i_grant_event_valid(grant_event_valid),
       .i_grant_event      (grant_event),
       .i_rollback_valid   (rollback_valid),
