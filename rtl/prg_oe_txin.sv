@@ -19,6 +19,8 @@ module prg_oe_txin
     // STATE OF THE ENGINE
     input  logic           [CONNECTIONS-1:0] i_conn_ready,
     input  logic           [CONNECTIONS-1:0] i_conn_established,
+    input  conn_view_t                       i_conn_view       [CONNECTIONS],
+    input  logic           [CONNECTIONS-1:0] i_close,
     input  logic           [     TIME_W-1:0] i_time,
     input  logic           [            7:0] i_verdict_latency,
     // SEND BUFFER
@@ -29,7 +31,7 @@ module prg_oe_txin
     output logic                             o_end_valid,
     output msg_end_t                         o_end,
     // VERDICT TABLE
-    output verdict_state_e                   o_verdict_state   [VERDICTS],
+    output verdict_state_e                   o_verdict_state   [   VERDICTS],
     input  logic                             i_frame_done_valid,
     input  frame_done_t                      i_frame_done,
     input  logic                             i_discard_valid,
@@ -123,6 +125,8 @@ module prg_oe_txin
   txin_events_t events_r;
   verdict_state_e verdict_r[VERDICTS];
   verdict_mask_t done_r;
+  logic [CONN_W-1:0] entry_conn_r[VERDICTS];
+  logic [GENERATION_W-1:0] entry_generation_r[VERDICTS];
 
   // FIRST BEAT FIELDS
   logic [LENGTH_W-1:0] tuser_length;
@@ -153,12 +157,14 @@ module prg_oe_txin
   logic first_beat;
   logic body_beat;
   logic expected_last;
+  logic closing;
 
   assign o_msg_tready = i_rst_n && (expected_r != '0 || !full);
   assign transfer = i_msg_tvalid && o_msg_tready;
   assign first_beat = transfer && state_r == INPUT_IDLE;
   assign body_beat = transfer && state_r == INPUT_RECEIVE;
   assign expected_last = expected_r == BEATS_W'(1);
+  assign closing = i_close[CONN_BITS'(conn_r)];
 
   // DUE TIME
   // The earliest arbitration cycle is the latest of the cycle after the first beat, the one
@@ -265,7 +271,12 @@ module prg_oe_txin
         end
       end
       INPUT_RECEIVE: begin
-        if (!i_msg_tvalid) begin
+        // The connection is already closed when a beat of this cycle arrives, the last included
+        if (closing) begin
+          end_nxt = 1'b1;
+          events_nxt.drop_connection = 1'b1;
+          state_nxt = (transfer && i_msg_tlast) ? INPUT_IDLE : INPUT_DISCARD;
+        end else if (!i_msg_tvalid) begin
           end_nxt = 1'b1;
           events_nxt.drop_gap = 1'b1;
           state_nxt = INPUT_DISCARD;
@@ -367,8 +378,11 @@ module prg_oe_txin
   logic unused_waiting_full;
   logic [$clog2(VERDICTS+1)-1:0] unused_waiting_count;
 
-  assign allocate_valid   = first_beat && tuser_spec;
-  assign o_verdict_ready  = i_rst_n && !waiting_empty;
+  logic [GENERATION_W-1:0] allocate_generation;
+
+  assign allocate_valid = first_beat && tuser_spec;
+  assign allocate_generation = i_conn_view[CONN_BITS'(tuser_conn)].generation;
+  assign o_verdict_ready = i_rst_n && !waiting_empty;
   assign verdict_transfer = i_verdict_valid && o_verdict_ready;
 
   prg_fifo #(
@@ -386,22 +400,38 @@ module prg_oe_txin
       .o_count(unused_waiting_count)
   );
 
+`ifndef SYNTHESIS
+  function automatic logic conn_current(input logic [CONN_W-1:0] conn,
+                                        input logic [GENERATION_W-1:0] generation);
+    conn_state_e state;
+    state = i_conn_view[CONN_BITS'(conn)].state;
+    return 32'(conn) < CONNECTIONS && i_conn_view[CONN_BITS'(conn)].generation == generation
+        && (state == CONN_ESTABLISHED || state == CONN_DRAINING);
+  endfunction
+`endif
+
+  // Frame ends and discards name their message by entry, connection and generation, so one of
+  // a closed connection cannot end a later message that took the entry again
   for (genvar entry = 0; entry < VERDICTS; entry++) begin : g_verdict
     logic discarded;
     logic sent;
+    logic closed;
     logic done_nxt;
     verdict_state_e verdict_nxt;
 
     assign free_entries[entry] = verdict_r[entry] == VERDICT_FREE;
     assign discarded = i_discard_valid && i_discard.spec
-        && i_discard.vidx == VERDICT_INDEX_W'(entry);
+        && i_discard.vidx == VERDICT_INDEX_W'(entry) && i_discard.conn == entry_conn_r[entry]
+        && i_discard.generation == entry_generation_r[entry];
     assign sent = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE
         && i_frame_done.spec && (i_frame_done.good || i_frame_done.dropped)
-        && i_frame_done.vidx == VERDICT_INDEX_W'(entry);
+        && i_frame_done.vidx == VERDICT_INDEX_W'(entry) && i_frame_done.conn == entry_conn_r[entry]
+        && i_frame_done.generation == entry_generation_r[entry];
+    assign closed = i_close[CONN_BITS'(entry_conn_r[entry])];
 
     always_comb begin
       verdict_nxt = verdict_r[entry];
-      done_nxt    = done_r[entry] || discarded || sent;
+      done_nxt    = done_r[entry] || discarded || sent || closed;
       if (allocate_valid && allocate[entry]) begin
         verdict_nxt = VERDICT_WAITING;
         done_nxt    = !start_ok;
@@ -424,13 +454,33 @@ module prg_oe_txin
       end
     end
 
+    always_ff @(posedge i_clk) begin
+      if (allocate_valid && allocate[entry]) begin
+        entry_conn_r[entry]       <= tuser_conn;
+        entry_generation_r[entry] <= allocate_generation;
+      end
+    end
+
     assign o_verdict_state[entry] = verdict_r[entry];
 
     // ASSERTIONS
 `ifndef SYNTHESIS
+    // Ends of a closed connection's messages can follow the close, which has made them done
+    logic discard_current;
+    logic sent_current;
+
+    assign discard_current = conn_current(i_discard.conn, i_discard.generation);
+    assign sent_current = conn_current(i_frame_done.conn, i_frame_done.generation);
+
     done_only_when_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        discarded || sent |-> verdict_r[entry] != VERDICT_FREE && !done_r[entry]);
+        discarded && discard_current || sent && sent_current
+        |-> verdict_r[entry] != VERDICT_FREE && !done_r[entry]);
+
+    held_entry_of_closed_connection_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        closed && verdict_r[entry] != VERDICT_FREE
+        |=> done_r[entry] || verdict_r[entry] == VERDICT_FREE);
 `endif
   end
 
@@ -449,19 +499,43 @@ module prg_oe_txin
 
   // Fields that only the other units use
   logic unused_inputs;
-  assign unused_inputs = ^{
-    i_frame_done.conn,
-    i_frame_done.length,
-    i_frame_done.late,
-    i_frame_done.desc,
-    i_frame_done.ack,
-    i_frame_done.generation,
-    i_discard.conn,
-    i_discard.dropped
-  };
+  always_comb begin
+    unused_inputs = ^{
+      i_frame_done.length,
+      i_frame_done.late,
+      i_frame_done.desc,
+      i_frame_done.ack,
+      i_discard.dropped,
+      i_discard.late
+    };
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      unused_inputs ^= ^{
+        i_conn_view[conn].state,
+        i_conn_view[conn].snd_una,
+        i_conn_view[conn].snd_gnt,
+        i_conn_view[conn].snd_nxt,
+        i_conn_view[conn].rcv_nxt,
+        i_conn_view[conn].snd_wnd,
+        i_conn_view[conn].pending_ack,
+        i_conn_view[conn].fin_received,
+        i_conn_view[conn].go_back,
+        i_conn_view[conn].probe,
+        i_conn_view[conn].dup_count,
+        i_conn_view[conn].retries,
+        i_conn_view[conn].backoff,
+        i_conn_view[conn].timer_running,
+        i_conn_view[conn].timer_ticks,
+        i_conn_view[conn].recover
+      };
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  close_drops_message :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == INPUT_RECEIVE && closing |=> o_end_valid && !o_end.ok);
+
   beats_consecutive_or_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == INPUT_RECEIVE |-> o_msg_tready);
