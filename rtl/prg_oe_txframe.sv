@@ -15,6 +15,7 @@ module prg_oe_txframe
     input  logic                                i_end_valid,
     input  msg_end_t                            i_end,
     input  verdict_state_e                      i_verdict_state   [   VERDICTS],
+    input  logic            [  CONNECTIONS-1:0] i_close,
     // SEND BUFFER READ
     output logic                                o_read_valid,
     output logic            [       CONN_W-1:0] o_read_conn,
@@ -46,6 +47,7 @@ module prg_oe_txframe
     output txframe_events_t                     o_events
 );
 
+  localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
   localparam int unsigned REGION_WORDS = SEND_BUFFER / BEAT_BYTES;
   localparam int unsigned REGION_W = $clog2(REGION_WORDS);
   localparam int unsigned HOST_ADDR_W = $clog2(HOST_TX_WORDS);
@@ -90,6 +92,8 @@ module prg_oe_txframe
     logic [MSG_WORDS_W-1:0]     words_left;       // payload reads still to issue
     logic [REGION_W-1:0]        read_word;
     logic                       fetched;
+    logic                       killed;           // its connection closed after the grant
+    logic [CONNECTIONS-1:0]     kill_select;      // its connection, none for a host frame
   } slot_t;
 
   // Ones in the bytes below count, all ones for zero
@@ -142,10 +146,12 @@ module prg_oe_txframe
   // GRANT CAPTURE
   // The payload sum comes with the grant, or from the first end event of the connection seen
   // from the cycle the grant is first presented. An end event while the grant waits for
-  // acceptance is kept in early_*_r.
+  // acceptance is kept in early_*_r. A retransmission always comes with its sum.
   logic                              accept;
+  logic                              grant_new;
   logic                              grant_message;
   logic                              grant_host;
+  logic        [    CONNECTIONS-1:0] grant_select;
   logic                              end_for_grant;
   logic                              early_valid_r;
   logic        [          SUM_W-1:0] early_sum_r;
@@ -157,8 +163,10 @@ module prg_oe_txframe
   assign accept = i_grant_valid && o_grant_ready;
 
   always_comb begin
-    grant_message = i_grant.kind == FRAME_MESSAGE || i_grant.kind == FRAME_RETRANSMIT;
+    grant_new = i_grant.kind == FRAME_MESSAGE;
+    grant_message = grant_new || i_grant.kind == FRAME_RETRANSMIT;
     grant_host = i_grant.kind == FRAME_HOST;
+    grant_select = grant_host ? '0 : CONNECTIONS'(1) << i_grant.conn[CONN_BITS-1:0];
     end_for_grant = i_end_valid && i_end.conn == i_grant.conn;
     grant_length = grant_message ? i_grant.length : '0;
 
@@ -168,19 +176,23 @@ module prg_oe_txframe
     new_slot.host = grant_host;
     new_slot.conn = i_grant.conn;
     new_slot.length = grant_length;
-    new_slot.spec = i_grant.spec;
+    new_slot.spec = grant_new && i_grant.spec;
     new_slot.vidx = i_grant.vidx;
     new_slot.desc = i_grant.desc;
     new_slot.generation = i_grant.generation;
     new_slot.seq = i_grant.seq;
     new_slot.ack = i_grant.ack;
 
+    // A close from the acceptance cycle on kills the frame
+    new_slot.kill_select = grant_select;
+    new_slot.killed = i_grant.killed && !grant_host || (i_close & grant_select) != '0;
+
     // Payload sum and drop
-    new_slot.sum_valid = !grant_message || i_grant.complete || early_valid_r || end_for_grant;
-    new_slot.dropped = grant_message && i_grant.dropped;
+    new_slot.sum_valid = !grant_new || i_grant.complete || early_valid_r || end_for_grant;
+    new_slot.dropped = grant_new && i_grant.dropped;
     if (!grant_message) begin
       new_slot.payload_sum = '0;
-    end else if (i_grant.complete) begin
+    end else if (!grant_new || i_grant.complete) begin
       new_slot.payload_sum = i_grant.sum;
     end else if (early_valid_r) begin
       new_slot.payload_sum = early_sum_r;
@@ -214,7 +226,7 @@ module prg_oe_txframe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || accept) begin
       early_valid_r <= 1'b0;
-    end else if (i_grant_valid && grant_message && !i_grant.complete && !early_valid_r
+    end else if (i_grant_valid && grant_new && !i_grant.complete && !early_valid_r
                  && end_for_grant) begin
       early_valid_r <= 1'b1;
     end
@@ -350,6 +362,19 @@ module prg_oe_txframe
 
   assign frame_end = advance && at_last;
 
+  // KILL
+  // A close seen up to the cycle the last beat is loaded reaches the mark as a registered
+  // flag. A close in the cycle of the first offer is taken by the output stage.
+  logic [SLOTS-1:0] close_hit;
+  logic             active_killed;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      close_hit[slot] = (slot_r[slot].kill_select & i_close) != '0;
+    end
+    active_killed = active.killed || close_hit[read_slot_r];
+  end
+
   // FRAME SEQUENCE
   // The next grant is taken while the current frame's last beat is being loaded, so its first
   // beat follows with no idle cycle. o_grant_ready is a register, computed from the outcome of
@@ -419,6 +444,11 @@ module prg_oe_txframe
       if (accept && write_slot_r == 1'(slot)) begin
         slot_r[slot] <= new_slot;
       end else begin
+        // Close of the frame's connection before its last beat is loaded
+        if (slot_valid_r[slot] && close_hit[slot]) begin
+          slot_r[slot].killed <= 1'b1;
+        end
+
         // End event of an incomplete message
         if (slot_valid_r[slot] && !slot_r[slot].sum_valid && i_end_valid
             && i_end.conn == slot_r[slot].conn) begin
@@ -583,15 +613,19 @@ module prg_oe_txframe
     frame_report.generation = active.generation;
   end
 
-  prg_oe_txframe_out u_out (
+  prg_oe_txframe_out #(
+      .CONNECTIONS(CONNECTIONS)
+  ) u_out (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_beat_valid      (active_valid && beat_ready),
       .i_beat_data       (beat_data),
       .i_beat_keep       (beat_keep),
       .i_beat_last       (at_last),
-      .i_mark_forced     (active.message && active.dropped),
+      .i_mark_forced     (active.message && active.dropped || active_killed),
       .i_mark_verdict    (active.message && active.spec),
+      .i_kill_select     (active.kill_select),
+      .i_close           (i_close),
       .i_frame           (frame_report),
       .o_advance         (advance),
       .i_verdict_state   (i_verdict_state),
@@ -608,11 +642,37 @@ module prg_oe_txframe
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Only the kill mark of a held grant may change, and only from 0 to 1
+  function automatic grant_t without_kill(input grant_t grant);
+    grant_t value;
+    value = grant;
+    value.killed = 1'b0;
+    return value;
+  endfunction
+
   grant_held_until_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grant_valid && !o_grant_ready |=> i_grant_valid && $stable(
+      i_grant_valid && !o_grant_ready |=> i_grant_valid
+      && without_kill(
       i_grant
-  ));
+  ) == without_kill(
+      $past(i_grant)
+  ) && (i_grant.killed || !$past(
+      i_grant.killed
+  )));
+
+  host_frame_never_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[read_slot_r] && active.host |-> !active.killed && active.kill_select == '0);
+
+  retransmission_complete_not_speculative :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && i_grant.kind == FRAME_RETRANSMIT |-> new_slot.sum_valid && !new_slot.spec
+      && !new_slot.dropped);
+
+  killed_slot_stays_killed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_valid_r[read_slot_r] && active.killed && !frame_end |=> active.killed);
 
   payload_sum_before_checksum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,7 +1,9 @@
 // MAC transmit output register, abort mark and frame-end report of the frame builder.
 module prg_oe_txframe_out
   import prg_oe_pkg::*;
-(
+#(
+    parameter int unsigned CONNECTIONS = 8
+) (
     input logic i_clk,
     input logic i_rst_n,
     // NEXT BEAT
@@ -9,8 +11,10 @@ module prg_oe_txframe_out
     input logic [BEAT_W-1:0] i_beat_data,
     input logic [BEAT_BYTES-1:0] i_beat_keep,
     input logic i_beat_last,
-    input logic i_mark_forced,  // dropped message
+    input logic i_mark_forced,  // dropped message or killed frame
     input logic i_mark_verdict,  // speculative message
+    input logic [CONNECTIONS-1:0] i_kill_select,  // the frame's connection, none for host frames
+    input logic [CONNECTIONS-1:0] i_close,
     input frame_done_t i_frame,  // report fields, good ignored
     output logic o_advance,
     // VERDICTS
@@ -28,14 +32,15 @@ module prg_oe_txframe_out
     output txframe_events_t o_events
 );
 
-  logic                         load;
-  logic                         mac_valid_r;
-  logic        [    BEAT_W-1:0] mac_data_r;
-  logic        [BEAT_BYTES-1:0] mac_keep_r;
-  logic                         mac_last_r;
-  logic                         mark_forced_r;
-  logic        [  VERDICTS-1:0] mark_select_r;
-  frame_done_t                  tail_r;
+  logic                          load;
+  logic                          mac_valid_r;
+  logic        [     BEAT_W-1:0] mac_data_r;
+  logic        [ BEAT_BYTES-1:0] mac_keep_r;
+  logic                          mac_last_r;
+  logic                          mark_forced_r;
+  logic        [   VERDICTS-1:0] mark_select_r;
+  logic        [CONNECTIONS-1:0] kill_select_r;
+  frame_done_t                   tail_r;
 
   // The MAC handshake reaches the builder only as this load enable
   assign load = !mac_valid_r || i_mac_tx_tready;
@@ -72,6 +77,8 @@ module prg_oe_txframe_out
   logic [VERDICTS-1:0] waiting;
   logic                late_r;
   logic                late;
+  logic                kill_now;
+  logic                mark_early;
 
   always_comb begin
     for (int index = 0; index < VERDICTS; index++) begin
@@ -84,17 +91,25 @@ module prg_oe_txframe_out
     if (!i_rst_n) begin
       mark_forced_r <= 1'b0;
       mark_select_r <= '0;
+      kill_select_r <= '0;
     end else if (load) begin
       mark_forced_r <= o_advance && i_beat_last && i_mark_forced;
       mark_select_r <= (o_advance && i_beat_last && i_mark_verdict && !i_mark_forced)
           ? VERDICTS'(1) << i_frame.vidx : '0;
+      kill_select_r <= (o_advance && i_beat_last && !i_mark_forced) ? i_kill_select : '0;
     end else begin
       mark_forced_r <= o_mac_tx_tuser;
       mark_select_r <= '0;
+      kill_select_r <= '0;
     end
   end
 
-  assign o_mac_tx_tuser = mark_forced_r || |(mark_select_r & not_pass);
+  // A close in the cycle of the first offer still kills the frame. Its term comes from two
+  // registers through one AND-OR level and joins the forced mark, so the verdict term keeps
+  // its single gate to the port.
+  assign kill_now = |(kill_select_r & i_close);
+  assign mark_early = mark_forced_r || kill_now;
+  assign o_mac_tx_tuser = mark_early || |(mark_select_r & not_pass);
 
   // A verdict still unknown when the mark was decided makes the frame late, even if it
   // arrives while the MAC stalls the last beat
@@ -106,7 +121,7 @@ module prg_oe_txframe_out
     end
   end
 
-  assign late = late_r || |(mark_select_r & waiting);
+  assign late = (late_r || |(mark_select_r & waiting)) && !kill_now;
 
   // FRAME END REPORT
   logic transfer_last;
@@ -133,10 +148,10 @@ module prg_oe_txframe_out
       o_events <= '0;
     end else begin
       o_frame_done_valid <= transfer_last;
-      o_events.message_frame <= transfer_last
-          && (tail_r.kind == FRAME_MESSAGE || tail_r.kind == FRAME_RETRANSMIT);
-      o_events.ack_frame <= transfer_last
-          && (tail_r.kind == FRAME_ACK || tail_r.kind == FRAME_PROBE);
+      o_events.message_frame <= transfer_last && tail_r.kind == FRAME_MESSAGE;
+      o_events.ack_frame <= transfer_last && tail_r.kind == FRAME_ACK;
+      o_events.retransmit_frame <= transfer_last && tail_r.kind == FRAME_RETRANSMIT;
+      o_events.probe_frame <= transfer_last && tail_r.kind == FRAME_PROBE;
       o_events.host_frame <= transfer_last && tail_r.kind == FRAME_HOST;
       o_events.aborted_frame <= transfer_last && o_mac_tx_tuser;
     end
@@ -157,6 +172,22 @@ module prg_oe_txframe_out
   mark_only_on_last_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mac_tx_tvalid && o_mac_tx_tuser |-> o_mac_tx_tlast);
+
+  // The kill select is held for the first offer only, and never for a frame already marked
+  kill_select_only_at_first_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kill_select_r != '0 |-> o_mac_tx_tvalid && o_mac_tx_tlast && !mark_forced_r
+      && $onehot(
+      kill_select_r
+  ));
+
+  killed_frame_not_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      transfer_last && kill_now |-> o_mac_tx_tuser && !late);
+
+  killed_frame_reported_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      transfer_last && o_mac_tx_tuser |=> o_frame_done_valid && !o_frame_done.good);
 
   keep_from_byte_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
