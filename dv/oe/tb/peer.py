@@ -12,6 +12,7 @@ logging.getLogger("scapy.runtime").setLevel(logging.ERROR)
 MASK32 = 0xFFFFFFFF
 MIN_FRAME = 60
 MSS = 1460
+HEADER_LENGTH = 54
 
 
 def mac_text(value):
@@ -61,6 +62,24 @@ class PeerConnection:
         self.frames_aborted = 0
         self.acks_from_engine = 0
         self.acks_lost = 0
+        # Engine side as seen on the wire, before any impairment
+        self.sent_high = engine_start  # end of the engine's stream on the wire
+        self.wire = {}  # sequence number: payload of each good data frame
+        self.wire_ack = None
+        self.missing = []  # (start, end) of data frames the peer dropped or still holds
+        self.held = []  # (due cycle, frame) delayed on their way to the peer
+        self.reordered = None  # (cycle held, frame) waiting for the next frame of the connection
+        self.log = []  # (cycle, kind, seq, length) of every good frame: new, resend, ack, probe
+        self.retransmissions = 0
+        self.probes = 0
+        self.rejected = 0
+        # Receive window and reset
+        self.open_window = window
+        self.closed = False
+        self.reopen_cycle = None
+        self.resetting = False
+        self.resets_sent = 0
+        self.retired = False
 
     def unacked(self):
         return diff(self.snd_nxt, self.snd_una)
@@ -90,6 +109,18 @@ class Peer:
         self.next_send = 0
         self.sent_frames = 0
         self.extra_padding = 0.0  # chance of bytes beyond the IP total length
+        # Impairments of the engine's good frames on their way to the peer, each a chance per frame:
+        # loss, duplicate, reorder, corrupt (bad checksum), fcs (bad FCS), delay, ack_drop (pure ACKs only)
+        self.impair_engine = {}
+        self.delay = (20, 300)  # cycles a delayed frame is held
+        self.reorder_hold = 200  # cycles a reordered frame waits at most for the next one
+        # Zero windows: chance per cycle and connection that the peer stops reading, and how long
+        self.close_rate = 0.0
+        self.close_hold = (200, 2000)
+        self.update_loss = 0.0  # chance that the window update at a reopen is lost
+        self.answer_rejected = True
+        self.engine_filter = None  # filter(conn, kind, seq, payload) true drops a good frame of the engine
+        self.applied = {}  # impairments applied, by name
 
     def error(self, text):
         text = f"peer, cycle {self.env.cycle}: {text}"
@@ -107,6 +138,9 @@ class Peer:
 
     # FRAMES FROM THE ENGINE
 
+    def note(self, name, count=1):
+        self.applied[name] = self.applied.get(name, 0) + count
+
     def on_frame(self, data, abort, cycle):
         """A frame on the MAC transmit stream; returns the connection it belongs to, or None for other frames."""
         packet = Ether(bytes(data))
@@ -123,28 +157,183 @@ class Peer:
         conn.frames_good += 1
         self._check_frame(conn, packet, bytes(data))
         payload = bytes(tcp.payload)[: ip.len - 40]
-        seq, ack = tcp.seq, tcp.ack
-        if payload:
-            end = (seq + len(payload)) & MASK32
-            if seq != conn.rcv_nxt:
-                self.error(
-                    f"connection {conn.index}: segment at {seq:#010x} of {len(payload)} bytes, expected {conn.rcv_nxt:#010x}"
-                )
-            else:
+        kind = self._classify(conn, tcp.seq, tcp.ack, payload, cycle)
+        frame = (kind, tcp.seq, tcp.ack, payload, bytes(data))
+        self._impair(conn, frame, cycle)
+        return conn
+
+    def _classify(self, conn, seq, ack, payload, cycle):
+        """Check a good frame against the engine's stream on the wire: new data, a resend, a pure ACK or a probe."""
+        size = len(payload)
+        if conn.wire_ack is not None and diff(ack, conn.wire_ack) < 0:
+            self.error(f"connection {conn.index}: engine ack {ack:#010x} went back from {conn.wire_ack:#010x}")
+        if diff(ack, conn.snd_nxt) > 0:
+            self.error(f"connection {conn.index}: engine acknowledges {ack:#010x} beyond the peer's {conn.snd_nxt:#010x}")
+        conn.wire_ack = ack
+        if size:
+            end = (seq + size) & MASK32
+            if seq == conn.sent_high:
+                kind = "new"
                 if diff(end, conn.edge) > 0:
                     self.error(f"connection {conn.index}: segment ends at {end:#010x} beyond the window edge {conn.edge:#010x}")
-                conn.accepted += payload
+                conn.wire[seq] = payload
+                conn.sent_high = end
+            elif diff(end, conn.sent_high) <= 0 and conn.wire.get(seq) == payload:
+                kind = "resend"
+                conn.retransmissions += 1
+            else:
+                kind = "bad"
+                known = conn.wire.get(seq)
+                what = "a frame of other bytes" if known is not None else "no frame"
+                self.error(
+                    f"connection {conn.index}: segment at {seq:#010x} of {size} bytes is not new data at "
+                    f"{conn.sent_high:#010x} and repeats {what} sent before at that sequence number"
+                )
+        elif seq == conn.sent_high:
+            kind = "ack"
+        elif seq == (conn.sent_high - 1) & MASK32:
+            kind = "probe"
+            conn.probes += 1
+        else:
+            kind = "bad"
+            self.error(
+                f"connection {conn.index}: segment without payload carries seq {seq:#010x}, expected "
+                f"{conn.sent_high:#010x} (ACK) or {(conn.sent_high - 1) & MASK32:#010x} (probe)"
+            )
+        conn.log.append((cycle, kind, seq, size))
+        return kind
+
+    def _impair(self, conn, frame, cycle):
+        kind, seq, _, payload, data = frame
+        chance = self.impair_engine
+        roll = self.rng.random
+        if conn.retired:
+            return
+        if self.engine_filter is not None and self.engine_filter(conn, kind, seq, payload):
+            self.note("engine frame dropped by the test")
+            self._missing(conn, seq, payload)
+            return
+        if not payload and kind == "ack" and roll() < chance.get("ack_drop", 0):
+            self.note("engine ack dropped")
+            return
+        lost = None
+        if roll() < chance.get("loss", 0):
+            lost = "engine frame lost"
+        elif roll() < chance.get("corrupt", 0):
+            self._corrupted(conn, data)
+            lost = "engine frame corrupted"
+        elif roll() < chance.get("fcs", 0):
+            lost = "engine frame with bad FCS"
+        if lost is not None:
+            self.note(lost)
+            self._missing(conn, seq, payload)
+            return
+        copies = 2 if roll() < chance.get("duplicate", 0) else 1
+        if copies == 2:
+            self.note("engine frame duplicated")
+        for _ in range(copies):
+            if roll() < chance.get("delay", 0):
+                self.note("engine frame delayed")
+                due = cycle + self.rng.randint(*self.delay)
+            else:
+                due = cycle
+            if conn.held:
+                # Frames leave the delay line in order, so a delay holds back the frames behind it.
+                due = max(due, conn.held[-1][0])
+            if due > cycle or conn.held:
+                self._missing(conn, seq, payload)
+                conn.held.append((due, frame))
+            else:
+                self._pass_reorder(conn, frame, cycle)
+
+    def _corrupted(self, conn, data):
+        """Flip one byte of the frame and confirm that the peer's checksum test rejects it."""
+        broken = bytearray(data)
+        where = self.rng.randrange(HEADER_LENGTH, len(broken)) if len(broken) > HEADER_LENGTH else 24
+        broken[where] ^= 1 << self.rng.randrange(8)
+        ip = Ether(bytes(broken))[IP]
+        rebuilt = IP(bytes(ip)[: ip.len])
+        del rebuilt.chksum
+        del rebuilt[TCP].chksum
+        rebuilt = IP(bytes(rebuilt))
+        if rebuilt.chksum == ip.chksum and rebuilt[TCP].chksum == ip[TCP].chksum:
+            self.error(f"connection {conn.index}: a corrupted frame passed the peer's checksum test")
+
+    def _missing(self, conn, seq, payload):
+        if payload:
+            conn.missing.append((seq, (seq + len(payload)) & MASK32))
+
+    def _found(self, conn, seq, payload):
+        if payload and (seq, (seq + len(payload)) & MASK32) in conn.missing:
+            conn.missing.remove((seq, (seq + len(payload)) & MASK32))
+
+    def _pass_reorder(self, conn, frame, cycle):
+        """The last step on the way: a frame may wait for the next one of its connection and arrive behind it."""
+        if conn.reordered is not None:
+            held_frame = conn.reordered[1]
+            conn.reordered = None
+            self._deliver(conn, frame, cycle)
+            self._found(conn, held_frame[1], held_frame[3])
+            self._deliver(conn, held_frame, cycle)
+            return
+        if self.rng.random() < self.impair_engine.get("reorder", 0):
+            self.note("engine frame reordered")
+            self._missing(conn, frame[1], frame[3])
+            conn.reordered = (cycle, frame)
+            return
+        self._deliver(conn, frame, cycle)
+
+    def _release_held(self, conn, cycle):
+        while conn.held and conn.held[0][0] <= cycle:
+            _, frame = conn.held.pop(0)
+            self._found(conn, frame[1], frame[3])
+            self._pass_reorder(conn, frame, cycle)
+        if conn.reordered is not None and cycle - conn.reordered[0] >= self.reorder_hold:
+            _, frame = conn.reordered
+            conn.reordered = None
+            self._found(conn, frame[1], frame[3])
+            self._deliver(conn, frame, cycle)
+
+    def _deliver(self, conn, frame, cycle):
+        """The peer's TCP receiver: in-order data only, and an ACK at once for every segment it rejects."""
+        kind, seq, ack, payload, _ = frame
+        if conn.retired:
+            return
+        end = (seq + len(payload)) & MASK32
+        rejected = False
+        if payload:
+            start = diff(seq, conn.rcv_nxt)
+            if start > 0:
+                if not any(diff(conn.rcv_nxt, a) >= 0 and diff(b, conn.rcv_nxt) > 0 for a, b in conn.missing):
+                    self.error(
+                        f"connection {conn.index}: segment at {seq:#010x} arrived ahead of {conn.rcv_nxt:#010x} "
+                        "though no earlier frame was lost or held"
+                    )
+                rejected = True
+            elif diff(end, conn.rcv_nxt) <= 0:
+                rejected = True
+            else:
+                conn.accepted += payload[-start:] if start < 0 else payload
                 conn.rcv_nxt = end
+                conn.missing = [(a, b) for a, b in conn.missing if diff(b, conn.rcv_nxt) > 0]
                 if conn.ack_due is None:
                     conn.ack_due = cycle + self.rng.randint(*self.ack_delay)
-        elif seq != conn.rcv_nxt:
-            self.error(f"connection {conn.index}: pure ACK carries seq {seq:#010x}, expected {conn.rcv_nxt:#010x}")
+        else:
+            window = diff(conn.edge, conn.rcv_nxt)
+            start = diff(seq, conn.rcv_nxt)
+            rejected = start != 0 if window <= 0 else not 0 <= start < window
+        if rejected:
+            conn.rejected += 1
+            if self.answer_rejected and not conn.resetting:
+                self.queue("app", self.ack_segment(conn), front=True)
+        if conn.resetting:
+            self._answer_challenge(conn, ack)
+            return
         if self.ack_loss and self.rng.random() < self.ack_loss:
             # The payload arrives but the acknowledgement is taken as lost, so the peer retransmits old bytes.
             conn.acks_lost += 1
-            return conn
+            return
         self._engine_ack(conn, ack, cycle, pure=not payload)
-        return conn
 
     def _check_frame(self, conn, packet, data):
         ip, tcp = packet[IP], packet[TCP]
@@ -186,11 +375,8 @@ class Peer:
 
     def _engine_ack(self, conn, ack, cycle, pure):
         conn.acks_from_engine += 1
-        if diff(ack, conn.snd_nxt) > 0:
-            self.error(f"connection {conn.index}: engine acknowledges {ack:#010x} beyond the peer's {conn.snd_nxt:#010x}")
-            return
-        if diff(ack, conn.snd_una) < 0:
-            self.error(f"connection {conn.index}: engine ack {ack:#010x} went back from {conn.snd_una:#010x}")
+        # Both were checked on the wire; an older ACK here is a frame that was delayed or duplicated.
+        if diff(ack, conn.snd_nxt) > 0 or diff(ack, conn.snd_una) < 0:
             return
         if ack == conn.snd_una:
             if conn.unacked() > 0 and pure:
@@ -263,7 +449,11 @@ class Peer:
 
     def next_window(self, conn):
         """The window field to advertise; it may change but never moves the right edge back."""
-        if self.window_changes and self.rng.random() < 0.3:
+        if conn.closed:
+            # The application stopped reading, so the edge stays where it is and the window runs down to zero.
+            room = max(0, diff(conn.edge, conn.rcv_nxt))
+            conn.window = min(0xFFFF, -(-room >> conn.scale))
+        elif self.window_changes and self.rng.random() < 0.3:
             # Zero-window probes are not in this version, so the window always holds a largest message.
             floor = -(-300 >> conn.scale)
             low = max(floor, -(-diff(conn.edge, conn.rcv_nxt) >> conn.scale))
@@ -273,6 +463,53 @@ class Peer:
         if diff(edge, conn.edge) > 0:
             conn.edge = edge
         return conn.window
+
+    def close_window(self, conn, hold=None):
+        """Stop reading, so the window falls to zero; reopen after hold cycles, or when the test says."""
+        conn.closed = True
+        conn.reopen_cycle = None if hold is None else self.env.cycle + hold
+        self.note("window closed")
+
+    def reopen_window(self, conn, lose_update=False):
+        """Read again and send a window update: an ACK of the same number with the window open again."""
+        conn.closed = False
+        conn.reopen_cycle = None
+        room = max(0, diff(conn.edge, conn.rcv_nxt))
+        conn.window = max(conn.open_window, min(0xFFFF, -(-room >> conn.scale)))
+        update = self.ack_segment(conn)
+        if lose_update:
+            self.note("window update lost")
+        else:
+            self.queue("app", update, front=True)
+
+    def reset_connection(self, conn):
+        """Send a RST at the peer's next sequence number; a challenge ACK is answered with a RST at its ACK."""
+        conn.resetting = True
+        conn.ack_due = None
+        conn.resend_from = None
+        self.note("peer reset")
+        self._send_reset(conn, conn.snd_nxt)
+
+    def _send_reset(self, conn, seq):
+        conn.resets_sent += 1
+        self.queue("app", self.segment(conn, seq, flags="R", ack=0), front=True)
+
+    def _answer_challenge(self, conn, ack):
+        if conn.resets_sent < 4 and diff(ack, conn.peer_start) >= 0 and diff(conn.snd_nxt, ack) >= 0:
+            self._send_reset(conn, ack)
+
+    def retire(self, conn):
+        """Forget a connection that the engine has closed: nothing more is sent to it or taken from it."""
+        conn.retired = True
+        conn.held.clear()
+        conn.reordered = None
+        conn.ack_due = None
+        conn.resend_from = None
+        ports = conn.port.to_bytes(2, "big") + conn.engine_port.to_bytes(2, "big")
+        self.outbox = deque(item for item in self.outbox if item[1][34:38] != ports)
+        if self.conns.get(conn.index) is conn:
+            del self.conns[conn.index]
+        self.by_tuple.pop((conn.ip, conn.port, conn.engine_port), None)
 
     def arp_request(self, source_mac, source_ip, target_ip):
         frame = Ether(dst="ff:ff:ff:ff:ff:ff", src=mac_text(source_mac)) / ARP(
@@ -299,14 +536,33 @@ class Peer:
     def idle(self):
         if self.outbox or not self.env.mac_rx_src.idle():
             return False
-        return all(c.ack_due is None and c.resend_from is None and c.unacked() == 0 for c in self.conns.values())
+        return all(
+            c.ack_due is None and c.resend_from is None and c.unacked() == 0 and not c.held and c.reordered is None
+            for c in self.conns.values()
+            if not c.resetting
+        )
 
     def describe_waits(self):
         waits = [f"{len(self.outbox)} frames queued"] if self.outbox else []
         for c in self.conns.values():
             if c.ack_due is not None or c.resend_from is not None or c.unacked():
                 waits.append(f"connection {c.index}: {c.unacked()} bytes unacknowledged, ack due {c.ack_due}")
+            if c.held or c.reordered is not None:
+                waits.append(f"connection {c.index}: {len(c.held) + (c.reordered is not None)} engine frames held")
+            if c.closed:
+                waits.append(f"connection {c.index}: window closed")
         return waits
+
+    def calm(self):
+        """End every impairment: the engine's frames pass straight through and closed windows open again."""
+        self.impair = {}
+        self.impair_engine = {}
+        self.close_rate = 0.0
+        self.update_loss = 0.0
+        self.ack_loss = 0.0
+        for conn in self.conns.values():
+            if conn.closed:
+                self.reopen_window(conn)
 
     def room(self, kind, frame, cycle):
         """True when the frame's FIFO surely has room for a largest frame when its first beat arrives."""
@@ -320,7 +576,10 @@ class Peer:
         return True
 
     def new_data(self, cycle):
-        conn = self.rng.choice(list(self.conns.values()))
+        live = [c for c in self.conns.values() if not c.resetting]
+        if not live:
+            return
+        conn = self.rng.choice(live)
         size = self.rng.randint(*self.sizes)
         roll = self.rng.random
         impair = self.impair
@@ -383,9 +642,20 @@ class Peer:
             if self.env.in_reset:
                 self.outbox.clear()
                 continue
-            for conn in self.conns.values():
+            for conn in list(self.conns.values()):
+                self._release_held(conn, cycle)
+                if conn.resetting:
+                    continue
+                if conn.closed and conn.reopen_cycle is not None and cycle >= conn.reopen_cycle:
+                    self.reopen_window(conn, lose_update=self.rng.random() < self.update_loss)
+                elif not conn.closed and self.close_rate and self.rng.random() < self.close_rate:
+                    self.close_window(conn, self.rng.randint(*self.close_hold))
                 if conn.ack_due is not None and cycle >= conn.ack_due:
-                    self.queue("app", self.ack_segment(conn), front=True)
+                    ack = self.ack_segment(conn)
+                    if self.rng.random() < self.impair.get("ack_lost", 0):
+                        self.note("peer ack lost")
+                    else:
+                        self.queue("app", ack, front=True)
                 if conn.resend_from is None and conn.unacked() > 0 and cycle - conn.last_progress > self.retransmit_timeout:
                     conn.resend_from = conn.snd_una
                     conn.last_progress = cycle
