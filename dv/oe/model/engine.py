@@ -3,7 +3,9 @@ from collections import deque
 
 from .packets import (
     BEAT_BYTES,
+    ETHERTYPE_IPV4,
     HEADER_BYTES,
+    IP_PROTOCOL_TCP,
     IP_FLAG_DF,
     IP_FLAG_MF,
     IP_FRAGMENT_MASK,
@@ -11,6 +13,7 @@ from .packets import (
     MAX_FRAME_BYTES,
     MAX_MESSAGE_BYTES,
     TCP_ACK,
+    TCP_FIN,
     TCP_PSH,
     TCP_RST,
     TCP_SYN,
@@ -41,6 +44,18 @@ from .registers import (
     Opcode,
     Reg,
     Resp,
+    State,
+    LIVE_STATES,
+    DISCARD_COUNTERS,
+    IRQ_MASK,
+    MAX_TIMEOUT_TICKS,
+    STATE_BACKOFF_SHIFT,
+    STATE_DUP_SHIFT,
+    STATE_FIELDS,
+    STATE_GO_BACK,
+    STATE_RETRIES_SHIFT,
+    TICK_CYCLES,
+    TIMER_RUNNING,
     strobe_mask,
 )
 
@@ -50,6 +65,9 @@ from .registers import (
 RX_LAG = 8
 RELEASE_LAG = 16
 GRANT_LEAD = 3
+CLASSIFY_BEATS = 3
+OVERSIZE_BEATS = 95
+FRAME_LAG = 4
 SETTLE = 48
 
 
@@ -68,6 +86,14 @@ SENT = "sent"
 ACKED = "acked"
 CANCELLED = "cancelled"
 DISCARDED = "discarded"
+
+
+class Check:
+    """How a register read is compared: under a mask, or against a set of values."""
+
+    def __init__(self, mask=None, values=None):
+        self.mask = mask
+        self.values = values
 
 
 class History:
@@ -130,6 +156,9 @@ class Message:
         self.release_cycle = None  # send-buffer space may be freed from this cycle
         self.seq = None
         self.late = 0
+        self.late_pass_counted = False
+        self.retransmissions = 0
+        self.discard_reason = None
         self.last_cycle = None  # cycle of its last beat
 
     @property
@@ -148,13 +177,25 @@ class Message:
         return f"{kind}message {self.serial} ({self.length} bytes, connection {self.conn}, first beat {self.first_cycle})"
 
 
+class Timer:
+    """A retransmission timer whose start, and so whose expiry, is known to a range of cycles."""
+
+    def __init__(self):
+        self.running = False
+        self.ticks = 0
+        self.start_low = self.start_high = None
+        self.expire_low = self.expire_high = None
+
+
 class Connection:
     def __init__(self, index):
         self.index = index
         self.setup = {reg: 0 for reg in SETUP_MASKS}
-        self.established = False
+        self.state = State.CLOSED
         self.generation = 0
         self.open_cycle = None
+        self.close_low = self.close_high = None
+        self.change_cycle = None  # last cycle in which the connection left the established state
         self.clear_state(0)
 
     def clear_state(self, cycle):
@@ -171,6 +212,32 @@ class Connection:
         self.last_ack = None
         self.last_grant_low = cycle
         self.sent_bytes = bytearray()  # bytes of messages whose frames ended good, in sequence order
+        self.clear_recovery()
+        self.recover = None  # None until the first go-back of this generation
+        self.old_frames = 0  # frames of the previous generation that may still end on the MAC stream
+        self.drain_low = None  # first tick at which a drain may have ended
+        self.loose = set()  # registers whose value the model cannot fix after an undecided meeting
+
+    def clear_recovery(self):
+        self.timer = Timer()
+        self.backoff = 0
+        self.retries = 0
+        self.dup_count = 0
+        self.fast = None  # message a fast retransmission will resend
+        self.fast_optional = False
+        self.go_back = []  # [message, optional] still to resend, in message order
+        self.withdrawn = []  # (message, last cycle its grant may have come before the ACK that withdrew it)
+        self.probe_requests = 0
+        self.probe_optional = 0
+        self.fin_received = False
+
+    @property
+    def established(self):
+        return self.state == State.ESTABLISHED
+
+    @property
+    def live(self):
+        return self.state in LIVE_STATES
 
     @property
     def pending(self):
@@ -200,8 +267,40 @@ class Connection:
     def rcv_window(self):
         return self.setup[ConnReg.RCV_WINDOW]
 
+    @property
+    def go_back_active(self):
+        return self.recover is not None and seq_diff(self.snd_una, self.recover) < 0
+
+    def head(self):
+        """The oldest message not yet sent good and still to be sent, or None."""
+        for m in self.messages:
+            if m.end is not None or m.state == DROPPED:
+                continue
+            if m.spec and m.verdict is False:
+                continue
+            return m
+        return None
+
+    def probe_wanted(self):
+        if not self.live or not (self.snd_una == self.snd_nxt == self.snd_gnt):
+            return False
+        m = self.head()
+        if m is None or m.state != ACCEPTED:
+            return False
+        return seq_diff((self.snd_gnt + m.length) & MASK32, self.snd_una) > self.snd_wnd
+
     def state_word(self):
-        return int(self.established) | (self.generation & 3) << 4 | (1 if self.pending == PENDING_SET else 0) << 8
+        live = self.live
+        word = int(self.state) | (self.generation & 3) << 4
+        if live:
+            word |= (1 if self.pending == PENDING_SET else 0) << 8
+            word |= int(self.fin_received) << 9
+            word |= int(self.go_back_active) << 10
+            word |= int(self.probe_wanted()) << 11
+            word |= self.dup_count << STATE_DUP_SHIFT
+            word |= (self.retries & 0xF) << STATE_RETRIES_SHIFT
+            word |= (self.backoff & 0xF) << STATE_BACKOFF_SHIFT
+        return word
 
 
 class StoredSegment:
@@ -265,6 +364,16 @@ class EngineModel:
     def count(self, counter, amount=1):
         self.counters[counter] = min(COUNTER_SATURATE, self.counters[counter] + amount)
 
+    def loosen(self, counter, below=0, above=0):
+        """Let a counter read up to below less or above more than the model's count, after an undecided meeting."""
+        low, high = self.counter_loose.get(counter, (0, 0))
+        self.counter_loose[counter] = (low + below, high + above)
+
+    def counter_range(self, counter):
+        low, high = self.counter_loose.get(counter, (0, 0))
+        value = self.counters[counter]
+        return max(0, value - low), min(COUNTER_SATURATE, value + high)
+
     def irq(self, bit):
         self.irq_status |= 1 << bit
 
@@ -276,6 +385,8 @@ class EngineModel:
         self.irq_history = History(cycle, 0)
         self.irq_write_cycle = cycle
         self.counters = [0] * len(Counter)
+        self.counter_loose = {}
+        self.conserved = True  # end-state counters add up to MSG_ACCEPTED (false after a clear with messages held)
         self.conns = [Connection(c) for c in range(self.connections)]
         self.input_state = "idle"
         self.current = None
@@ -308,9 +419,100 @@ class EngineModel:
             self.in_reset = False
             self.release_cycle = cycle
         self.cycle = cycle
+        for conn in self.conns:
+            if conn.live and conn.timer.running and cycle > conn.timer.expire_high:
+                self._expire(conn)
+            if conn.state == State.DRAINING and self.is_tick(conn.index, cycle):
+                self._drain_tick(conn, cycle)
 
     def active(self):
         self.last_activity = self.cycle
+
+    # TICKS AND TIMERS
+
+    def is_tick(self, c, cycle):
+        return self.release_cycle is not None and (cycle - self.release_cycle) % TICK_CYCLES == c
+
+    def tick_after(self, c, cycle, count=1):
+        """The count-th tick of connection c after the given cycle."""
+        base = self.release_cycle if self.release_cycle is not None else 0
+        first = cycle + 1 + (c - (cycle + 1 - base)) % TICK_CYCLES
+        return first + TICK_CYCLES * (count - 1)
+
+    def ticks_between(self, c, low, high):
+        """Ticks of connection c in cycles low to high."""
+        first = self.tick_after(c, low - 1)
+        return 0 if first > high else (high - first) // TICK_CYCLES + 1
+
+    @property
+    def retransmit_timeout(self):
+        return max(1, self.regs[Reg.RETRANSMIT_TIMEOUT])
+
+    @property
+    def backoff_limit(self):
+        return self.regs[Reg.RETRANSMIT_LIMITS] & 0xF
+
+    @property
+    def retry_limit(self):
+        return self.regs[Reg.RETRANSMIT_LIMITS] >> 8 & 0xF
+
+    def _start_timer(self, conn, low, high):
+        timer = conn.timer
+        timer.running = True
+        timer.ticks = min(MAX_TIMEOUT_TICKS, self.retransmit_timeout << conn.backoff)
+        timer.start_low, timer.start_high = low, max(low, high)
+        timer.expire_low = self.tick_after(conn.index, timer.start_low, timer.ticks)
+        timer.expire_high = self.tick_after(conn.index, timer.start_high, timer.ticks)
+        self.notify("timer_start", (conn.index, timer.expire_low, timer.expire_high))
+
+    def _stop_timer(self, conn):
+        conn.timer.running = False
+
+    def _expire(self, conn, optional=False):
+        """The timer of conn expired somewhere in its expiry range; optional when an ACK may have come first."""
+        timer = conn.timer
+        low, high = timer.expire_low, timer.expire_high
+        timer.running = False
+        self.active()
+        if conn.snd_una != conn.snd_nxt:
+            conn.retries += 1
+            self.count(Counter.TIMEOUTS)
+            if optional:
+                self.loosen(Counter.TIMEOUTS, below=1)
+            self.notify("expiry", (conn.index, low, high))
+            if conn.retries > self.retry_limit:
+                if optional:
+                    self.error(f"testbench: connection {conn.index} may fail or not, its last expiry met an ACK")
+                self._close(conn, State.FAILED, low, high)
+                return
+            conn.recover = conn.snd_nxt
+            if optional:
+                conn.loose.add(ConnReg.RECOVER)
+            if conn.fast is not None:
+                conn.fast_optional = True
+            queue = []
+            for m in conn.buffer:
+                if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0:
+                    queue.append([m, optional])
+            conn.go_back = queue
+            conn.backoff = min(conn.backoff + 1, self.backoff_limit)
+            self._start_timer(conn, low, high)
+        elif conn.probe_wanted():
+            self.notify("probe_request", (conn.index, low, high))
+            conn.probe_requests = 1
+            conn.probe_optional = int(optional)
+            conn.backoff = min(conn.backoff + 1, self.backoff_limit)
+            self._start_timer(conn, low, high)
+
+    def _drain_tick(self, conn, cycle):
+        _, low_desc, _, high_desc = self._buffer_use(conn.index, cycle)
+        if high_desc == 0 and not self._unended(conn):
+            self._close(conn, State.CLOSED, conn.drain_low if conn.drain_low is not None else cycle, cycle, drain=True)
+        elif low_desc == 0 and not self._unended(conn) and conn.drain_low is None:
+            conn.drain_low = cycle
+
+    def _unended(self, conn):
+        return any(m.end is None and not (m.spec and m.verdict is False) and m.state != DROPPED for m in conn.messages)
 
     # REGISTERS
 
@@ -354,8 +556,15 @@ class EngineModel:
                 return ("setup" if reg in SETUP_MASKS else "conn_ro"), (c, reg)
         return None, None
 
+    def _may_be_live(self, conn, cycle):
+        """(surely live, possibly live) in a cycle, for closes whose cycle is known to a range."""
+        if conn.live:
+            return conn.drain_low is None or cycle < conn.drain_low, True
+        recent = conn.close_high is not None and conn.close_high >= cycle and conn.open_cycle is not None
+        return False, recent
+
     def expected_write_response(self, address, data, strobe):
-        """The response a write must get, or a set of allowed responses."""
+        """The set of responses a write may get."""
         kind, key = self.decode(address)
         if kind is None:
             return {Resp.SLVERR}
@@ -363,15 +572,31 @@ class EngineModel:
             if strobe != 0xF:
                 return {Resp.SLVERR}
             opcode, c = data & 0xF, data >> 8 & 0x1F
+            if opcode == Opcode.COUNTER_CLEAR:
+                return {Resp.OKAY}
+            if opcode not in (Opcode.OPEN, Opcode.DRAIN, Opcode.ABORT) or c >= self.connections:
+                return {Resp.SLVERR}
+            conn = self.conns[c]
+            surely, possibly = self._may_be_live(conn, self.cycle)
             if opcode == Opcode.OPEN:
-                ok = c < self.connections and not self.conns[c].established
-                return {Resp.OKAY if ok else Resp.SLVERR}
-            return {Resp.OKAY if opcode == Opcode.COUNTER_CLEAR else Resp.SLVERR}
+                ok, maybe = not possibly, not surely
+            elif opcode == Opcode.ABORT:
+                ok, maybe = surely, possibly
+            else:
+                ok, maybe = surely and conn.established, possibly and conn.state in (State.ESTABLISHED, State.CLOSED)
+            if ok:
+                return {Resp.OKAY}
+            return {Resp.OKAY, Resp.SLVERR} if maybe else {Resp.SLVERR}
         if kind == "setup":
             c, _ = key
-            if self.conns[c].established:
-                # A write without strobes to a setup register of an open connection meets two rules.
-                return {Resp.OKAY, Resp.SLVERR} if strobe == 0 else {Resp.SLVERR}
+            conn = self.conns[c]
+            if conn.state == State.CLOSED and not self._may_be_live(conn, self.cycle)[1]:
+                return {Resp.OKAY}
+            if not conn.live and conn.state != State.CLOSED:
+                # A reset or failed connection is not live, yet not in the state named closed.
+                return {Resp.OKAY, Resp.SLVERR}
+            # A write without strobes to a setup register of an open connection meets two rules.
+            return {Resp.OKAY, Resp.SLVERR} if strobe == 0 else {Resp.SLVERR}
         return {Resp.OKAY}
 
     def csr_write(self, cycle, address, data, strobe, resp):
@@ -381,7 +606,8 @@ class EngineModel:
             self.error(f"write {address:#05x} <= {data:#010x} strobe {strobe:#x} answered {resp}, expected {sorted(allowed)}")
         kind, key = self.decode(address)
         self.notify("csr_write", (address, data, strobe, resp))
-        if kind is None or Resp.SLVERR in allowed and len(allowed) == 1:
+        # Where two responses are allowed the one seen decides whether the write took effect.
+        if kind is None or resp != Resp.OKAY or Resp.OKAY not in allowed:
             return
         mask = strobe_mask(strobe)
         if key in (Reg.IRQ_ENABLE, Reg.IRQ_STATUS):
@@ -389,26 +615,37 @@ class EngineModel:
         if kind == "rw":
             self.regs[key] = (self.regs[key] & ~mask | data & mask) & GLOBAL_MASKS[key]
         elif kind == "w1c":
-            self.irq_status &= ~(data & mask & 0xF)
+            self.irq_status &= ~(data & mask & IRQ_MASK)
             self.irq_history.set(cycle, self.irq_status)
         elif kind == "setup":
             c, reg = key
-            if not self.conns[c].established:
-                old = self.conns[c].setup[reg]
-                self.conns[c].setup[reg] = (old & ~mask | data & mask) & SETUP_MASKS[reg]
+            old = self.conns[c].setup[reg]
+            self.conns[c].setup[reg] = (old & ~mask | data & mask) & SETUP_MASKS[reg]
         elif kind == "command":
             opcode, c = data & 0xF, data >> 8 & 0x1F
             if opcode == Opcode.OPEN:
                 self.open(c, cycle)
             elif opcode == Opcode.COUNTER_CLEAR:
                 self.counters = [0] * len(Counter)
+                self.counter_loose = {}
+                if any(m.state == ACCEPTED and m.end in (None, SENT) for m in self.messages):
+                    self.conserved = False
+            elif opcode == Opcode.DRAIN:
+                self.drain(c, cycle)
+            elif opcode == Opcode.ABORT:
+                self._close(self.conns[c], State.CLOSED, cycle, cycle)
 
     def open(self, c, cycle):
         conn = self.conns[c]
-        conn.established = True
+        if conn.live:
+            # The response allowed an OPEN of a connection the model had not yet closed: its drain ended first.
+            self._close(conn, State.CLOSED, conn.drain_low if conn.drain_low is not None else cycle, cycle, drain=True)
+        old_frames = conn.old_frames
+        conn.state = State.ESTABLISHED
         conn.generation = (conn.generation + 1) & 3
         conn.open_cycle = cycle
         conn.clear_state(cycle + 1)
+        conn.old_frames = old_frames
         start = conn.setup[ConnReg.SND_START]
         conn.snd_una = conn.snd_nxt = conn.snd_gnt = start
         conn.rcv_nxt = conn.setup[ConnReg.RCV_START]
@@ -421,8 +658,84 @@ class EngineModel:
         conn.last_grant_low = cycle + 1
         self.notify("open", c)
 
+    def drain(self, c, cycle):
+        conn = self.conns[c]
+        conn.state = State.DRAINING
+        conn.change_cycle = cycle
+        self.notify("drain", c)
+
+    def _close(self, conn, state, low, high, drain=False):
+        """The change from live to closed, reset or failed, somewhere in cycles low to high."""
+        c = conn.index
+        reason = DISCARD_COUNTERS[state]
+        undecided = high > low
+        was_established = conn.established
+        conn.state = state
+        conn.close_low, conn.close_high = low, high
+        if was_established:
+            conn.change_cycle = high
+        conn.drain_low = None
+        self.active()
+
+        # Message in progress on the input
+        m = self.current
+        if self.input_state == "message" and m is not None and m.conn == c and m.generation == conn.generation:
+            self._drop(m, Counter.MSG_DROP_CONN, self.cycle)
+            self.input_state = "discard"
+
+        # Messages held, sent or not
+        for m in list(conn.buffer) + list(conn.messages):
+            if m.end in (CANCELLED, DISCARDED) or m.end == ACKED and m.release_cycle + RX_LAG + RELEASE_LAG < low:
+                continue
+            if m.end == ACKED:
+                # Released or not by the close, so counted as acknowledged or discarded.
+                self.loosen(Counter.MSG_ACKED, below=1)
+                self.loosen(reason, above=1)
+                continue
+            if m.state == DROPPED:
+                if not m.frames:
+                    self.loosen(Counter.MSG_DROPPED_HEAD, above=1)
+                self._end(m, DISCARDED, self.cycle)
+                continue
+            if m.spec and m.verdict is False and m.verdict_cycle + 1 < high:
+                self._cancel(m, self.cycle)
+                if m.verdict_cycle + 1 >= low:
+                    self.loosen(Counter.MSG_CANCELLED, below=1)
+                    self.loosen(reason, above=1)
+                continue
+            if m.state == ARRIVING:
+                continue
+            if m.last_cycle is not None and m.last_cycle >= low:
+                # The last beat met the close: accepted and discarded, or dropped.
+                self.loosen(Counter.MSG_ACCEPTED, below=1)
+                self.loosen(reason, below=1)
+                self.loosen(Counter.MSG_DROP_CONN, above=1)
+            self.count(reason)
+            m.discard_reason = state
+            self._end(m, DISCARDED, self.cycle)
+        conn.messages = []
+        conn.buffer = []
+
+        # Timer and recovery
+        if conn.timer.running and conn.timer.expire_low < high:
+            self.loosen(Counter.TIMEOUTS, above=1)
+        conn.clear_recovery()
+        conn.pending_history.set(self.cycle + 1, PENDING_CLEAR)
+        conn.old_frames = 2
+        if undecided:
+            conn.loose.update({ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.RCV_NXT, ConnReg.SND_WND})
+        if drain:
+            self.irq(Irq.DRAIN_ENDED)
+        elif state == State.RESET:
+            self.irq(Irq.PEER_RESET)
+            self.count(Counter.RX_RESETS)
+        elif state == State.FAILED:
+            self.irq(Irq.FAILED)
+        self.notify("close", (c, state, low, high))
+
     def read_value(self, address, sample_cycle):
-        """(value, response, exact): exact is False where the value moves with traffic at times the model does not fix."""
+        """(value, response, check): check is True for an exact value, False where the value moves with traffic
+        at times the model does not fix, or a Check with the bits or values allowed."""
         kind, key = self.decode(address)
         if kind is None:
             return 0, Resp.SLVERR, True
@@ -441,6 +754,9 @@ class EngineModel:
         if kind == "command":
             return 0, Resp.OKAY, True
         if kind == "counter":
+            low, high = self.counter_range(key)
+            if settled and low != high:
+                return self.counters[key], Resp.OKAY, Check(values=range(low, high + 1))
             return self.counters[key], Resp.OKAY, settled
         c, reg = key
         conn = self.conns[c]
@@ -449,15 +765,42 @@ class EngineModel:
         if conn.open_cycle is None and reg != ConnReg.STATE:
             # The live fields of a connection not opened since reset have no stated value.
             return 0, Resp.OKAY, False
+        if reg == ConnReg.STATE:
+            mask = STATE_FIELDS
+            if not conn.live:
+                mask &= ~STATE_GO_BACK
+            if conn.recover is None or ConnReg.RECOVER in conn.loose:
+                mask &= ~STATE_GO_BACK
+            exact = settled and ConnReg.STATE not in conn.loose
+            return conn.state_word(), Resp.OKAY, Check(mask=mask) if exact else False
+        if reg == ConnReg.TIMER:
+            return self._timer_read(conn, sample_cycle, settled)
+        if reg == ConnReg.RECOVER:
+            exact = settled and conn.recover is not None and reg not in conn.loose
+            return conn.recover or 0, Resp.OKAY, exact
         values = {
-            ConnReg.STATE: conn.state_word(),
             ConnReg.SND_UNA: conn.snd_una,
             ConnReg.SND_NXT: conn.snd_nxt,
             ConnReg.SND_GNT: conn.snd_gnt,
             ConnReg.RCV_NXT: conn.rcv_nxt,
             ConnReg.SND_WND: conn.snd_wnd,
         }
-        return values[reg], Resp.OKAY, settled
+        return values[reg], Resp.OKAY, settled and reg not in conn.loose
+
+    def _timer_read(self, conn, sample, settled):
+        timer = conn.timer
+        if not settled:
+            return 0, Resp.OKAY, False
+        if not timer.running:
+            # Ticks left of a stopped timer are not stated.
+            return 0, Resp.OKAY, Check(mask=TIMER_RUNNING)
+        values = set()
+        for expire in (timer.expire_low, timer.expire_high):
+            if sample <= expire:
+                values.add(TIMER_RUNNING | self.ticks_between(conn.index, sample, expire))
+        if not values:
+            return 0, Resp.OKAY, False
+        return min(values), Resp.OKAY, Check(values=values)
 
     def settled(self, cycle):
         return cycle - self.last_activity >= SETTLE and not self.outstanding()
@@ -467,6 +810,19 @@ class EngineModel:
         if cycle - self.irq_write_cycle < 2:
             return None
         return int(bool(self.irq_status & self.regs[Reg.IRQ_ENABLE]))
+
+    def conservation(self, counters=None):
+        """MSG_ACCEPTED minus the end-state counters and the messages held; zero while conserved."""
+        counters = self.counters if counters is None else counters
+        ends = (
+            Counter.MSG_ACKED,
+            Counter.MSG_CANCELLED,
+            Counter.MSG_DISCARDED_ABORT,
+            Counter.MSG_DISCARDED_RESET,
+            Counter.MSG_DISCARDED_FAILED,
+        )
+        held = sum(1 for m in self.messages if m.state in (ACCEPTED, SENT) and m.end in (None, SENT))
+        return counters[Counter.MSG_ACCEPTED] - sum(counters[k] for k in ends) - held
 
     # MESSAGE INPUT
 
@@ -563,6 +919,9 @@ class EngineModel:
         m.last_cycle = cycle
         self.count(Counter.MSG_ACCEPTED)
         self.notify("accepted", m)
+        conn = self.conns[m.conn]
+        if conn.generation == m.generation:
+            self._probe_check(conn, cycle, cycle + RX_LAG)
 
     def _drop(self, m, reason, cycle):
         m.state = DROPPED
@@ -599,11 +958,13 @@ class EngineModel:
 
     def conn_ready_bounds(self, c, cycle):
         """(must be low, must be high) for o_conn_ready[c] in this cycle."""
-        conn = self.conns[c]
         if c >= self.connections:
             return True, False
+        conn = self.conns[c]
         if not conn.established:
-            return conn.open_cycle is None or cycle > conn.open_cycle + 2, False
+            # The bit may fall in the cycle after the command or event that ends the established state.
+            changed = conn.change_cycle if conn.change_cycle is not None else -1
+            return cycle > changed + 2, False
         if cycle <= conn.open_cycle + 2:
             return False, False
         low_words, low_desc, high_words, high_desc = self._buffer_use(c, cycle)
@@ -675,6 +1036,12 @@ class EngineModel:
             conn.messages.remove(m)
         self.notify("end", m)
 
+    def _cancel(self, m, cycle):
+        self.count(Counter.MSG_CANCELLED)
+        if m.late:
+            self.count(Counter.LATE_CANCEL)
+        self._end(m, CANCELLED, cycle)
+
     # TRANSMIT FRAMES
 
     def host_tx_frame(self, cycle, data):
@@ -707,20 +1074,72 @@ class EngineModel:
             return
         if len(data) != HEADER_BYTES + segment.payload_length:
             self.error(f"frame has {len(data)} bytes for an IP total length of {segment.total_length}")
-        if segment.payload_length == 0 and segment.total_length == 40:
+        if self._old_generation(conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
+            return
+        conn.old_frames = 0
+        header_only = segment.payload_length == 0 and segment.total_length == 40
+        if header_only and segment.seq == (conn.snd_una - 1) & MASK32 and segment.seq != conn.snd_gnt:
+            self._probe(conn, segment, data, first_cycle, end_cycle, abort)
+        elif header_only:
             self._pure_ack(conn, segment, data, first_cycle, end_cycle, abort)
+        elif segment.seq != conn.snd_gnt and self._sent_message(conn, segment) is not None:
+            self._retransmission(conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort)
         else:
             self._message_frame(conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort)
 
     def _match_tx(self, segment):
+        """The connection a frame belongs to: a live one, or one just closed whose frame may still be in flight."""
+        found = None
         for conn in self.conns:
             if (
-                conn.established
+                (conn.live or conn.old_frames)
                 and segment.destination_ip == conn.remote_ip
                 and segment.destination_port == conn.remote_port
                 and segment.source_port == conn.local_port
             ):
-                return conn
+                if conn.live and not conn.old_frames:
+                    return conn
+                found = found or conn
+        return found
+
+    def _old_generation(self, conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
+        """A frame granted before its connection closed: sent whole, with the abort mark once the close is seen."""
+        if not conn.old_frames:
+            return False
+        if conn.live and self._new_generation_fits(conn, segment):
+            return False
+        conn.old_frames -= 1
+        what = f"frame in cycle {first_cycle} of connection {conn.index} granted before its close"
+        header_only = segment.payload_length == 0 and segment.total_length == 40
+        if header_only:
+            self.count(Counter.TX_ACK_FRAMES if segment.seq == conn.snd_gnt else Counter.TX_PROBE_FRAMES)
+        elif seq_diff(segment.seq, conn.snd_nxt) < 0:
+            self.count(Counter.TX_RETRANSMIT_FRAMES)
+        else:
+            self.count(Counter.TX_MESSAGE_FRAMES)
+        if abort:
+            self.count(Counter.TX_ABORTED_FRAMES)
+        if not abort and last_offer_cycle > conn.close_high:
+            self.error(f"{what} (in cycles {conn.close_low} to {conn.close_high}) ended without the abort mark")
+        elif not abort:
+            # Its last beat was offered before the close was seen, so the peer takes it.
+            conn.loose.update({ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.STATE})
+            if segment.payload_length and segment.seq == conn.snd_nxt:
+                conn.sent_bytes += segment.payload
+                conn.snd_nxt = conn.snd_gnt = (conn.snd_nxt + segment.payload_length) & MASK32
+        self.notify("tx_old", (conn.index, segment, bool(abort), first_cycle))
+        return True
+
+    def _new_generation_fits(self, conn, segment):
+        if segment.payload_length == 0:
+            return segment.seq == conn.snd_gnt
+        return segment.seq == conn.snd_gnt and any(bytes(m.payload) == bytes(segment.payload) for m in conn.messages)
+
+    def _sent_message(self, conn, segment):
+        """The message sent good earlier whose sequence number and bytes the frame carries."""
+        for m in conn.buffer:
+            if m.end in (SENT, ACKED) and m.seq == segment.seq and bytes(m.payload) == bytes(segment.payload):
+                return m
         return None
 
     def expected_frame(self, conn, seq, ack, payload):
@@ -788,6 +1207,82 @@ class EngineModel:
             self._clear_pending(conn, end_cycle, segment.ack)
         self.notify("tx_ack", (conn.index, segment))
 
+    def _probe(self, conn, segment, data, first_cycle, end_cycle, abort):
+        self.count(Counter.TX_PROBE_FRAMES)
+        what = f"window probe in cycle {first_cycle}"
+        if abort:
+            self.count(Counter.TX_ABORTED_FRAMES)
+            self.error(f"{what} on connection {conn.index} ended with the abort mark")
+        if not conn.probe_requests:
+            self._commit_expiry(conn, first_cycle - GRANT_LEAD)
+        if not conn.probe_requests:
+            self.error(f"{what} on connection {conn.index} without a timer expiry that requested it")
+        conn.probe_requests = max(0, conn.probe_requests - 1)
+        conn.probe_optional = 0
+        self._check_header(conn, data, segment, (conn.snd_una - 1) & MASK32, b"", abort, what)
+        self._check_ack(conn, segment, conn.last_grant_low, first_cycle, what)
+        if not abort:
+            self._clear_pending(conn, end_cycle, segment.ack)
+        self.notify("tx_probe", (conn.index, segment))
+
+    def _commit_expiry(self, conn, grant_high):
+        """Apply a running timer's expiry that a frame granted by grant_high needs, when it may have come."""
+        timer = conn.timer
+        if timer.running and timer.expire_low <= grant_high:
+            self._expire(conn)
+
+    def _retransmission(self, conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
+        self.count(Counter.TX_RETRANSMIT_FRAMES)
+        m = self._sent_message(conn, segment)
+        what = f"retransmission in cycle {first_cycle} of {m.describe()}"
+        if abort:
+            self.count(Counter.TX_ABORTED_FRAMES)
+            self.error(f"{what} ended with the abort mark")
+        grant_high = first_cycle - GRANT_LEAD
+        if not self._take_retransmission(conn, m, grant_high):
+            self._commit_expiry(conn, grant_high)
+            if not self._take_retransmission(conn, m, grant_high):
+                self.error(f"{what} is neither the next message of a go-back nor a fast retransmission")
+        m.retransmissions += 1
+        self._check_header(conn, data, segment, m.seq, bytes(m.payload), abort, what)
+        self._check_ack(conn, segment, conn.last_grant_low, first_cycle, what)
+        if not abort:
+            self._clear_pending(conn, end_cycle, segment.ack)
+        self.notify("tx_retransmit", (m, segment, bool(abort), first_cycle))
+
+    def _take_retransmission(self, conn, m, grant_high):
+        """Consume the go-back entry or fast retransmission that the frame of m answers."""
+        acked_before = self._una_at(conn, grant_high - RX_LAG)
+        if seq_diff((m.seq + m.length) & MASK32, acked_before) <= 0:
+            self.error(f"retransmission of {m.describe()} granted after an ACK had covered it")
+        entries = [entry[0] for entry in conn.go_back]
+        if m in entries:
+            index = entries.index(m)
+            for skipped, optional in conn.go_back[:index]:
+                covered = seq_diff((skipped.seq + skipped.length) & MASK32, conn.snd_una) <= 0
+                if not covered and not optional:
+                    self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
+            del conn.go_back[: index + 1]
+            return True
+        if conn.fast is m:
+            conn.fast = None
+            conn.fast_optional = False
+            return True
+        for entry in list(conn.withdrawn):
+            if entry[0] is m and grant_high <= entry[1]:
+                conn.withdrawn.remove(entry)
+                return True
+        return False
+
+    def _una_at(self, conn, cycle):
+        values = conn.edge_history.between(cycle, cycle)
+        return values[0][0] if values else conn.snd_una
+
+    def _probe_check(self, conn, low, high):
+        """Start the timer when a probe becomes wanted with the timer stopped."""
+        if conn.live and not conn.timer.running and conn.probe_wanted():
+            self._start_timer(conn, low, high)
+
     def earliest_start(self, m):
         n = m.beats
         fb = beats(HEADER_BYTES + m.length)
@@ -825,8 +1320,7 @@ class EngineModel:
                 self.count(Counter.MSG_DROPPED_HEAD)
             self._end(m, DISCARDED, first_cycle)
         elif m.spec and m.verdict is False:
-            self.count(Counter.MSG_CANCELLED)
-            self._end(m, CANCELLED, first_cycle)
+            self._cancel(m, first_cycle)
         else:
             self.error(f"frame in cycle {first_cycle} passes over {m.describe()}")
             self._end(m, DISCARDED, first_cycle)
@@ -871,6 +1365,9 @@ class EngineModel:
         expected_abort = self._expected_abort(m, last_offer_cycle)
         if m.state == ARRIVING and not m.spec:
             self.error(f"{what} ended before the message's last beat arrived")
+        if m.late and m.verdict and m.frames[:-1] and not m.late_pass_counted:
+            m.late_pass_counted = True
+            self.count(Counter.LATE_PASS)
         if bool(abort) != expected_abort:
             known = "known" if m.verdict_known(last_offer_cycle) else "not known"
             self.error(
@@ -887,20 +1384,22 @@ class EngineModel:
             self._end(m, SENT, end_cycle)
             conn.messages.remove(m)
             self._clear_pending(conn, end_cycle, segment.ack)
+            if not conn.timer.running:
+                self._start_timer(conn, end_cycle, end_cycle + FRAME_LAG)
+            self._probe_check(conn, end_cycle, end_cycle + FRAME_LAG)
             return
         if m.state == DROPPED:
             self._end(m, DISCARDED, end_cycle)
         elif m.spec and m.verdict_known(last_offer_cycle) and m.verdict is False:
-            self.count(Counter.MSG_CANCELLED)
-            self._end(m, CANCELLED, end_cycle)
+            self._cancel(m, end_cycle)
         elif m.spec:
             m.late += 1
             self.count(Counter.LATE_VERDICT)
             self.irq(Irq.LATE_VERDICT)
             if m.verdict is False:
                 # The cancel arrived during the stall of the last beat, after the mark was decided.
-                self.count(Counter.MSG_CANCELLED)
-                self._end(m, CANCELLED, end_cycle)
+                self._cancel(m, end_cycle)
+        self._probe_check(conn, end_cycle, end_cycle + FRAME_LAG)
 
     def _expected_abort(self, m, last_offer_cycle):
         if m.state == DROPPED:
@@ -931,23 +1430,33 @@ class EngineModel:
     # RECEIVE
 
     def classify(self, data):
-        """The connection a received frame belongs to, or None for the host stream."""
-        segment = parse_segment(data)
-        if segment is None or segment.destination_mac != self.local_mac:
-            return None, segment
-        if segment.destination_ip != self.local_ip or segment.flags_fragment & (IP_FLAG_MF | IP_FRAGMENT_MASK):
-            return None, segment
-        if segment.data_offset != 5:
-            return None, segment
+        """The connection a received frame belongs to, or None for the host stream, from its first three beats."""
+        data = bytes(data)
+        if beats(len(data)) < CLASSIFY_BEATS:
+            return None, None
+        head = data[: CLASSIFY_BEATS * BEAT_BYTES].ljust(CLASSIFY_BEATS * BEAT_BYTES, b"\0")
+        if int.from_bytes(head[12:14], "big") != ETHERTYPE_IPV4 or int.from_bytes(head[0:6], "big") != self.local_mac:
+            return None, None
+        total_length = int.from_bytes(head[16:18], "big")
+        fragment = int.from_bytes(head[20:22], "big")
+        if head[14] != 0x45 or head[23] != IP_PROTOCOL_TCP or not 40 <= total_length <= 1500:
+            return None, None
+        if int.from_bytes(head[30:34], "big") != self.local_ip or fragment & (IP_FLAG_MF | IP_FRAGMENT_MASK):
+            return None, None
+        if head[46] >> 4 != 5:
+            return None, None
+        source_ip = int.from_bytes(head[26:30], "big")
+        source_port = int.from_bytes(head[34:36], "big")
+        destination_port = int.from_bytes(head[36:38], "big")
         for conn in self.conns:
             if (
-                conn.established
-                and segment.source_ip == conn.remote_ip
-                and segment.source_port == conn.remote_port
-                and segment.destination_port == conn.local_port
+                conn.live
+                and source_ip == conn.remote_ip
+                and source_port == conn.remote_port
+                and destination_port == conn.local_port
             ):
-                return conn, segment
-        return None, segment
+                return conn, parse_segment(data)
+        return None, None
 
     def output_ready(self, which, cycle, ready):
         """The tready of the app or host receive stream in this cycle, for the release of frames that deliver nothing."""
@@ -1048,9 +1557,17 @@ class EngineModel:
         if fcs_bad:
             self.count(Counter.RX_BAD_FCS)
             self.irq(Irq.RX_ERROR)
+        oversize = beats(len(data)) > OVERSIZE_BEATS
+        if oversize:
+            self.count(Counter.RX_OVERSIZE)
+            self.irq(Irq.RX_ERROR)
         conn, segment = self.classify(data)
+        for other in self.conns:
+            if other.drain_low is not None and other.live and conn in (None, other) and first_cycle >= other.drain_low - RX_LAG:
+                if self._tuple_of(other, data):
+                    self.error(f"testbench: frame in cycle {first_cycle} meets the undecided end of connection {other.index}'s drain")
         if conn is None:
-            self._rx_host(first_cycle, last_cycle, data, fcs_bad)
+            self._rx_host(first_cycle, last_cycle, data[: OVERSIZE_BEATS * BEAT_BYTES], fcs_bad)
             return
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
@@ -1060,23 +1577,34 @@ class EngineModel:
             self.error(f"testbench: app FIFO room for the segment in cycle {first_cycle} is not decided by the bounds")
             room = True
         visible = last_cycle + 1
-        good = segment.ip_checksum_good and segment.tcp_checksum_good and not fcs_bad
-        if not (segment.ip_checksum_good and segment.tcp_checksum_good) and not fcs_bad:
+        truncated = segment is None
+        if truncated:
+            self.count(Counter.RX_TRUNCATED)
+            self.irq(Irq.RX_ERROR)
+        checksums = not truncated and not oversize and segment.ip_checksum_good and segment.tcp_checksum_good
+        good = checksums and not fcs_bad
+        if not checksums and not fcs_bad:
             self.count(Counter.RX_BAD_CHECKSUM)
             self.irq(Irq.RX_ERROR)
+        control = good and segment.flags & (TCP_SYN | TCP_RST)
         if not room:
             self.count(Counter.RX_DROP_APP_ROOM)
             self.irq(Irq.RX_ROOM)
             self.notify("rx_drop_app", (conn.index, segment))
-            if good and not segment.flags & (TCP_SYN | TCP_RST):
+            if good and not control:
                 self._rx_ack(conn, segment, visible)
                 self._set_pending(conn, visible)
             return
         # The FIFO holds payload, aligned or not, so a segment takes at most one word more than its payload.
-        stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(segment.payload_length) + 1, False)
+        if good:
+            stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(segment.payload_length) + 1, False)
+        else:
+            stored = StoredSegment(first_cycle, last_cycle, 0, words(max(0, min(len(data), OVERSIZE_BEATS * BEAT_BYTES) - HEADER_BYTES)) + 1, False)
         self.app_fifo.append(stored)
         delivered = b""
-        if good and not segment.flags & (TCP_SYN | TCP_RST):
+        if control:
+            self._rx_control(conn, segment, visible)
+        elif good:
             if self._rx_ack(conn, segment, visible):
                 delivered = self._rx_data(conn, segment, visible)
             else:
@@ -1088,6 +1616,30 @@ class EngineModel:
             stored.done_cycle = last_cycle
         self.notify("rx_segment", (conn.index, segment, good, delivered))
 
+    def _tuple_of(self, conn, data):
+        data = bytes(data)
+        if len(data) < 38:
+            return False
+        return (
+            int.from_bytes(data[26:30], "big") == conn.remote_ip
+            and int.from_bytes(data[34:36], "big") == conn.remote_port
+            and int.from_bytes(data[36:38], "big") == conn.local_port
+        )
+
+    def _rx_control(self, conn, segment, visible):
+        """A good segment with RST or SYN, handled instead of the ACK and data steps."""
+        offset = (segment.seq - conn.rcv_nxt) & MASK32
+        if segment.flags & TCP_RST:
+            if offset == 0:
+                self.notify("rx_reset", conn.index)
+                self._close(conn, State.RESET, visible, visible + RX_LAG - 1)
+            elif 0 < offset < conn.rcv_window:
+                self.count(Counter.RX_CHALLENGES)
+                self._set_pending(conn, visible)
+        else:
+            self.count(Counter.RX_CHALLENGES)
+            self._set_pending(conn, visible)
+
     def _rx_ack(self, conn, segment, visible):
         """ACK and window step; False when the segment is ignored for an ACK above snd_nxt."""
         if not segment.flags & TCP_ACK:
@@ -1096,16 +1648,17 @@ class EngineModel:
         if seq_diff(ack, conn.snd_nxt) > 0:
             self.notify("ack_above", (conn.index, ack))
             return False
+        high = visible + RX_LAG - 1
+        duplicate = (
+            not segment.flags & (TCP_SYN | TCP_FIN | TCP_RST)
+            and segment.payload_length == 0
+            and ack == conn.snd_una
+            and segment.window << conn.scale == conn.snd_wnd
+            and conn.snd_una != conn.snd_nxt
+        )
         advanced = seq_diff(ack, conn.snd_una) > 0
         if advanced:
-            conn.snd_una = ack
-            self.count(Counter.ACKS)
-            for m in list(conn.buffer):
-                if m.end in (SENT,) and seq_diff(ack, (m.seq + m.length) & MASK32) >= 0:
-                    m.end = ACKED
-                    m.end_cycle = visible
-                    m.release_cycle = visible
-                    self.notify("acked", m)
+            self._ack_advance(conn, ack, visible, high)
         if seq_diff(ack, conn.snd_una) >= 0:
             # An ACK that advances snd_una takes its window whatever SND.WL1 says, so a reordered older
             # segment cannot leave a window larger than the one the peer sent with that ACK.
@@ -1114,8 +1667,61 @@ class EngineModel:
                 conn.wl1 = segment.seq
                 conn.wl2 = ack
         conn.edge_history.set(visible, (conn.snd_una, conn.snd_wnd))
+        if duplicate:
+            self._duplicate_ack(conn, visible)
+        if advanced:
+            if conn.snd_una != conn.snd_nxt:
+                self._start_timer(conn, visible, high)
+            elif conn.probe_wanted():
+                self._start_timer(conn, visible, high)
+            else:
+                self._stop_timer(conn)
+        self._probe_check(conn, visible, high)
         self._trim_buffer(conn)
         return True
+
+    def _ack_advance(self, conn, ack, visible, high):
+        timer = conn.timer
+        if timer.running and timer.expire_low <= high:
+            # The expiry and the ACK may meet: the expiry is taken, its frames allowed but not required.
+            self._expire(conn, optional=timer.expire_high >= visible)
+        conn.snd_una = ack
+        self.count(Counter.ACKS)
+        for m in list(conn.buffer):
+            if m.end == SENT and seq_diff(ack, (m.seq + m.length) & MASK32) >= 0:
+                m.end = ACKED
+                m.end_cycle = visible
+                m.release_cycle = visible
+                self.count(Counter.MSG_ACKED)
+                self.notify("acked", m)
+        conn.dup_count = 0
+        conn.backoff = 0
+        conn.retries = 0
+        if conn.fast is not None:
+            conn.withdrawn.append((conn.fast, high))
+            conn.fast = None
+        kept = []
+        for entry in conn.go_back:
+            m = entry[0]
+            if seq_diff((m.seq + m.length) & MASK32, ack) <= 0:
+                conn.withdrawn.append((m, high))
+            else:
+                kept.append(entry)
+        conn.go_back = kept
+        conn.withdrawn = [entry for entry in conn.withdrawn if entry[1] >= self.cycle - 4 * SETTLE]
+
+    def _duplicate_ack(self, conn, visible):
+        self.count(Counter.DUP_ACKS)
+        if conn.dup_count >= 3:
+            return
+        conn.dup_count += 1
+        if conn.dup_count == 3 and not conn.go_back_active:
+            head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
+            if head is not None:
+                self.count(Counter.FAST_RETRANSMITS)
+                conn.fast = head
+                conn.fast_optional = False
+                self.notify("fast_retransmit", (conn.index, head))
 
     def _trim_buffer(self, conn):
         while conn.buffer and conn.buffer[0].release_cycle is not None and conn.buffer[0].release_cycle + 4 * SETTLE < self.cycle:
@@ -1125,10 +1731,19 @@ class EngineModel:
         p = segment.payload_length
         r = conn.rcv_nxt
         start = seq_diff(segment.seq, r)
+        fin = segment.flags & TCP_FIN
         delivered = b""
         if p == 0:
-            if start != 0:
+            if fin and start == 0 and not conn.fin_received:
+                self._fin(conn, visible)
+            elif start != 0:
                 self._set_pending(conn, visible)
+            return delivered
+        if conn.fin_received and start + p > 0:
+            # Bytes after the peer's FIN are never delivered, and how they are counted is not stated.
+            for counter in (Counter.RX_DELIVERED, Counter.RX_TRIMMED, Counter.RX_OUT_OF_ORDER):
+                self.loosen(counter, above=1)
+            self._set_pending(conn, visible)
             return delivered
         if start == 0:
             delivered = segment.payload
@@ -1144,8 +1759,19 @@ class EngineModel:
         if delivered:
             conn.rcv_nxt = (segment.seq + p) & MASK32
             conn.rcv_history.set(visible, conn.rcv_nxt)
+            if fin:
+                self._fin(conn, visible)
         self._set_pending(conn, visible)
         return delivered
+
+    def _fin(self, conn, visible):
+        conn.rcv_nxt = (conn.rcv_nxt + 1) & MASK32
+        conn.rcv_history.set(visible, conn.rcv_nxt)
+        conn.fin_received = True
+        self.count(Counter.RX_FINS)
+        self.irq(Irq.PEER_FIN)
+        self._set_pending(conn, visible)
+        self.notify("rx_fin", conn.index)
 
     def _rx_host(self, first_cycle, last_cycle, data, fcs_bad):
         self._prune(self.host_fifo)
@@ -1225,7 +1851,7 @@ class EngineModel:
         if self.spec_held_low():
             waits.append(f"{self.spec_held_low()} verdicts")
         for conn in self.conns:
-            if not conn.established:
+            if not conn.live:
                 continue
             for m in conn.messages:
                 if m.state == ACCEPTED and m.end is None and not (m.spec and m.verdict is False):
@@ -1233,6 +1859,14 @@ class EngineModel:
                     break
             if conn.pending == PENDING_SET:
                 waits.append(f"pending ACK of connection {conn.index}")
+            if any(not optional for _, optional in conn.go_back):
+                waits.append(f"{len(conn.go_back)} retransmissions of connection {conn.index}")
+            if conn.fast is not None and not conn.fast_optional:
+                waits.append(f"fast retransmission of connection {conn.index}")
+            if conn.probe_requests and not conn.probe_optional:
+                waits.append(f"window probe of connection {conn.index}")
+            if conn.state == State.DRAINING:
+                waits.append(f"end of the drain of connection {conn.index}")
         if self.app_expected:
             waits.append(f"{len(self.app_expected)} app packets")
         if any(not p.optional for p in self.host_expected):
@@ -1259,8 +1893,7 @@ class EngineModel:
                         self.count(Counter.MSG_DROPPED_HEAD)
                     self._end(m, DISCARDED, self.cycle)
                 elif m.spec and m.verdict is False:
-                    self.count(Counter.MSG_CANCELLED)
-                    self._end(m, CANCELLED, self.cycle)
+                    self._cancel(m, self.cycle)
         while self.host_expected and self.host_expected[0].optional:
             self.host_expected.popleft().stored.done_cycle = self.cycle
         for conn in self.conns:
@@ -1275,8 +1908,12 @@ class EngineModel:
         for m in self.messages:
             if m.state == DROPPED:
                 continue
+            if m.end == DISCARDED and m.discard_reason is not None:
+                continue
             if m.end not in (ACKED, CANCELLED):
-                self.error(f"{m.describe()} ends the test {m.end or m.state}, neither acknowledged nor cancelled")
+                self.error(
+                    f"{m.describe()} ends the test {m.end or m.state}, neither acknowledged, cancelled nor discarded at a close"
+                )
             if m.spec and m.end == ACKED and m.verdict is not True:
                 self.error(f"{m.describe()} was acknowledged without a pass verdict")
             if not m.spec and m.end == CANCELLED:

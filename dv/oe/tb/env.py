@@ -20,14 +20,21 @@ from cocotbext.axi import (
     AxiStreamSource,
 )
 
-from model.engine import EngineModel
+from model.engine import Check, EngineModel
 from model.packets import BEAT_BYTES, beat_bytes, beats, keep_count, seq_diff
 from model.registers import (
+    IRQ_MASK,
+    STATE_BACKOFF_SHIFT,
+    STATE_DUP_SHIFT,
+    STATE_FIELDS,
+    STATE_RETRIES_SHIFT,
+    TIMER_RUNNING,
     ConnReg,
     Counter,
     Opcode,
     Reg,
     Resp,
+    State,
     command,
     conn_address,
     counter_address,
@@ -370,26 +377,41 @@ class Monitor:
             self.read_issue = (int(d.i_csr_araddr.value), t + 1)
 
     def _check_read(self, issued, rdata, rresp):
-        address, sample, (value, resp, exact) = issued
+        address, sample, (value, resp, check) = issued
         model = self.model
-        self.env.read_log.append((address, sample, rdata, rresp, value, exact))
+        self.env.read_log.append((address, sample, rdata, rresp, value, check))
         if rresp != resp:
             model.error(f"read {address:#05x} answered {rresp}, expected {int(resp)}")
             return
         kind, key = model.decode(address)
-        if exact:
+        if check is True:
             if rdata != value:
                 model.error(f"read {address:#05x} in cycle {sample} returned {rdata:#010x}, model {value:#010x}")
             return
+        if isinstance(check, Check):
+            if check.values is not None and rdata not in check.values:
+                model.error(f"read {address:#05x} in cycle {sample} returned {rdata:#010x}, model allows {describe_values(check.values)}")
+            if check.mask is not None and (rdata ^ value) & check.mask:
+                model.error(f"read {address:#05x} in cycle {sample} returned {rdata:#010x}, model {value:#010x} under mask {check.mask:#x}")
         mask = MASK32
         if kind == "w1c":
-            mask = 0xF
+            mask = IRQ_MASK
         elif kind == "conn_ro" and key[1] == ConnReg.STATE:
-            mask = 0x137
-            if (rdata ^ value) & 0x37:
+            mask = STATE_FIELDS
+            # The generation changes only at OPEN, at a cycle the model knows.
+            if check is False and (rdata ^ value) & 0x30:
                 model.error(f"read {address:#05x}: STATE {rdata:#x}, model {value:#x}")
+        elif kind == "conn_ro" and key[1] == ConnReg.TIMER:
+            mask = TIMER_RUNNING | 0xFFFF
         if rdata & ~mask:
             model.error(f"read {address:#05x} returned {rdata:#010x} with bits outside its fields")
+
+
+def describe_values(values):
+    values = sorted(values)
+    if len(values) > 4 and values[-1] - values[0] == len(values) - 1:
+        return f"{values[0]:#x} to {values[-1]:#x}"
+    return "{" + ", ".join(f"{v:#x}" for v in values) + "}"
 
 
 # MESSAGE PACING
@@ -928,37 +950,48 @@ class Env:
         self.model.settle()
 
     async def check_registers(self):
-        """Counters, interrupt status and every open connection's sequence fields against the model."""
+        """Counters, interrupt status and every opened connection's registers against the model."""
         ok = True
         model = self.model
+        read = {}
         for k in Counter:
             value, resp = await self.read(counter_address(k))
-            if value != model.counters[k] or resp != Resp.OKAY:
-                model.error(f"counter {k.name} reads {value} (resp {resp}), model {model.counters[k]}")
+            read[k] = value
+            low, high = model.counter_range(k)
+            if not low <= value <= high or resp != Resp.OKAY:
+                expected = f"{low}" if low == high else f"{low} to {high}"
+                model.error(f"counter {k.name} reads {value} (resp {resp}), model {expected}")
                 ok = False
+        if model.conserved and model.conservation(read):
+            model.error(f"MSG_ACCEPTED {read[Counter.MSG_ACCEPTED]} differs by {model.conservation(read)} from the end-state counters and the messages held")
+            ok = False
         await self.read(Reg.TIME)
         value, _ = await self.read(Reg.IRQ_STATUS)
         if value != model.irq_status:
             model.error(f"IRQ_STATUS reads {value:#x}, model {model.irq_status:#x}")
             ok = False
         for c, conn in enumerate(model.conns):
-            if not conn.established:
+            if conn.open_cycle is None:
                 continue
             fields = {}
-            for reg in (ConnReg.STATE, ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.RCV_NXT, ConnReg.SND_WND):
+            regs = (ConnReg.STATE, ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.RCV_NXT, ConnReg.SND_WND,
+                    ConnReg.TIMER, ConnReg.RECOVER)
+            errors = len(model.errors)
+            for reg in regs:
                 fields[reg], _ = await self.read(conn_address(c, reg))
             expected = {
-                ConnReg.STATE: conn.state_word(),
                 ConnReg.SND_UNA: conn.snd_una,
                 ConnReg.SND_NXT: conn.snd_nxt,
                 ConnReg.SND_GNT: conn.snd_gnt,
                 ConnReg.RCV_NXT: conn.rcv_nxt,
                 ConnReg.SND_WND: conn.snd_wnd,
             }
-            for reg, value in fields.items():
-                if value != expected[reg]:
-                    model.error(f"connection {c} {reg.name} reads {value:#010x}, model {expected[reg]:#010x}")
-                    ok = False
+            for reg, value in expected.items():
+                if reg not in conn.loose and fields[reg] != value:
+                    model.error(f"connection {c} {reg.name} reads {fields[reg]:#010x}, model {value:#010x}")
+            if ConnReg.STATE not in conn.loose and (fields[ConnReg.STATE] ^ conn.state_word()) & 0x37:
+                model.error(f"connection {c} STATE reads {fields[ConnReg.STATE]:#x}, model {conn.state_word():#x}")
+            ok = ok and len(model.errors) == errors
             # The window bound holds only at a grant, which the model checks frame by frame, because reordered
             # window-only ACKs can leave a smaller window behind bytes already sent.
             una, nxt, gnt = (fields[r] for r in (ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT))
@@ -966,6 +999,66 @@ class Env:
                 model.error(f"connection {c}: snd_una {una:#x}, snd_nxt {nxt:#x}, snd_gnt {gnt:#x} out of order")
                 ok = False
         return ok
+
+    # COMMANDS AND CONNECTION REGISTERS
+
+    async def command(self, opcode, c=0):
+        """Write a command; returns the response, which the model checks."""
+        return await self.write(Reg.COMMAND, command(opcode, c))
+
+    async def drain(self, c, wait=True, max_cycles=400000):
+        """DRAIN c; with wait, return once the model has seen the drain end (or the connection fail)."""
+        resp = await self.command(Opcode.DRAIN, c)
+        if wait and resp == Resp.OKAY:
+            await self.wait_closed(c, max_cycles)
+        return resp
+
+    async def abort(self, c):
+        return await self.command(Opcode.ABORT, c)
+
+    async def reopen(self, c, **setup):
+        """Write a new setup for a connection that is not live and OPEN it; returns the setup."""
+        conf = await self.setup(c, **setup)
+        await self.write_ok(Reg.COMMAND, command(Opcode.OPEN, c))
+        return conf
+
+    async def wait_closed(self, c, max_cycles=400000):
+        start = self.cycle
+        conn = self.model.conns[c]
+        while conn.live:
+            await RisingEdge(self.dut.i_clk)
+            if self.cycle - start > max_cycles:
+                raise AssertionError(f"connection {c} still {conn.state.name.lower()} after {max_cycles} cycles")
+
+    async def set_timer(self, timeout=None, backoff_limit=None, retry_limit=None):
+        """Write RETRANSMIT_TIMEOUT (ticks of 256 cycles) and the fields of RETRANSMIT_LIMITS that are given."""
+        if timeout is not None:
+            await self.write_ok(Reg.RETRANSMIT_TIMEOUT, timeout)
+        if backoff_limit is not None or retry_limit is not None:
+            limits = self.model.regs[Reg.RETRANSMIT_LIMITS]
+            if backoff_limit is not None:
+                limits = limits & ~0xF | backoff_limit & 0xF
+            if retry_limit is not None:
+                limits = limits & ~0xF00 | (retry_limit & 0xF) << 8
+            await self.write_ok(Reg.RETRANSMIT_LIMITS, limits)
+
+    async def read_state(self, c):
+        """STATE of c as a dict of its fields; the model checks the read."""
+        value, _ = await self.read(conn_address(c, ConnReg.STATE))
+        return decode_state(value)
+
+    async def read_timer(self, c):
+        """(ticks left, running) of c's retransmission timer."""
+        value, _ = await self.read(conn_address(c, ConnReg.TIMER))
+        return value & 0xFFFF, bool(value & TIMER_RUNNING)
+
+    async def read_recover(self, c):
+        value, _ = await self.read(conn_address(c, ConnReg.RECOVER))
+        return value
+
+    async def read_counter(self, k):
+        value, _ = await self.read(counter_address(k))
+        return value
 
     # END OF TEST
 
@@ -988,6 +1081,20 @@ class Env:
         record.update(self.results)
         with open(path, "a") as stream:
             stream.write(json.dumps(record) + "\n")
+
+
+def decode_state(value):
+    return dict(
+        state=State(value & 7) if value & 7 in State._value2member_map_ else value & 7,
+        generation=value >> 4 & 3,
+        pending_ack=bool(value >> 8 & 1),
+        fin_received=bool(value >> 9 & 1),
+        go_back=bool(value >> 10 & 1),
+        probe_wanted=bool(value >> 11 & 1),
+        dup_acks=value >> STATE_DUP_SHIFT & 3,
+        retries=value >> STATE_RETRIES_SHIFT & 0xF,
+        backoff=value >> STATE_BACKOFF_SHIFT & 0xF,
+    )
 
 
 def describe(item):
