@@ -35,11 +35,13 @@ module prg_oe_csr
     output logic            [           7:0] o_verdict_latency,
     // CONNECTIONS
     output conn_setup_t                      o_conn_setup     [CONNECTIONS],
-    output logic                             o_open_valid,
-    output open_t                            o_open,
+    output logic                             o_command_valid,
+    output conn_command_t                    o_command,
+    output timer_config_t                    o_timer_config,
     input  conn_view_t                       i_conn_view      [CONNECTIONS],
     // COUNTED EVENTS
     input  txin_events_t                     i_txin_events,
+    input  txbuf_events_t                    i_txbuf_events,
     input  sched_events_t                    i_sched_events,
     input  txframe_events_t                  i_txframe_events,
     input  rxparse_events_t                  i_rxparse_events,
@@ -53,8 +55,9 @@ module prg_oe_csr
   localparam int unsigned CONN_INDEX_W = $clog2(CONNECTIONS);
   localparam int unsigned CONN_FIELD_W = CONN_STRIDE_W - WORD_BYTES_W;
   localparam int unsigned CONN_WORDS = 2 ** CONN_FIELD_W;
-  localparam int unsigned CONN_MAPPED_WORDS = int'(CONN_REG_SND_WND) + 1;
+  localparam int unsigned CONN_MAPPED_WORDS = int'(CONN_REG_RECOVER) + 1;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
+  localparam int unsigned COUNT_STEP_W = DESC_INDEX_W + 1;  // largest count of one event
   localparam int unsigned CONFIG_FIELD_W = 8;
   localparam int unsigned OPCODE_W = 4;
   localparam int unsigned COMMAND_CONN_LSB = 8;
@@ -83,13 +86,33 @@ module prg_oe_csr
   } ip_config_t;
 
   typedef struct packed {
-    logic [22:0]             reserved_high;
+    logic [7:0]              reserved_top;
+    logic [BACKOFF_W-1:0]    backoff;
+    logic [RETRY_W-1:0]      retries;
+    logic [1:0]              reserved_high;
+    logic [DUP_COUNT_W-1:0]  dup_count;
+    logic                    probe;
+    logic                    go_back;
+    logic                    fin_received;
     logic                    pending_ack;
     logic [1:0]              reserved_mid;
     logic [GENERATION_W-1:0] generation;
     logic                    reserved_low;
     conn_state_e             state;
   } state_word_t;
+
+  typedef struct packed {
+    logic [CSR_DATA_W-TIMER_W-2:0] reserved;
+    logic                          running;
+    logic [TIMER_W-1:0]            ticks;
+  } timer_word_t;
+
+  typedef struct packed {
+    logic [CSR_DATA_W-RETRY_W-LIMITS_RETRY_LSB-1:0] reserved_high;
+    logic [RETRY_W-1:0]                             retry_limit;
+    logic [LIMITS_RETRY_LSB-BACKOFF_W-1:0]          reserved_low;
+    logic [BACKOFF_W-1:0]                           backoff_limit;
+  } limits_word_t;
 
   typedef struct packed {
     logic [15:0] local_port;
@@ -117,9 +140,11 @@ module prg_oe_csr
     logic local_ip;
     logic ip_config;
     logic verdict_latency;
+    logic retransmit_timeout;
+    logic retransmit_limits;
     logic irq_status;
     logic irq_enable;
-    logic open;
+    logic command;
     logic counter_clear;
     logic conn_setup;
   } write_select_t;
@@ -214,11 +239,17 @@ module prg_oe_csr
   assign perform = aw_valid_r && w_valid_r && !bvalid_r;
 
   // CONNECTION STATE SEEN BY WRITES
-  logic [CONNECTIONS-1:0] opening_r;
-  logic [CONNECTIONS-1:0] conn_closed;
+  // A connection with a command whose effect the view does not show yet takes no other
+  // command and no setup write, whatever the latency of the connection table.
+  logic [CONNECTIONS-1:0] command_pending_r;
+  logic [CONNECTIONS-1:0] conn_established;
+  logic [CONNECTIONS-1:0] conn_live;
+  logic [CONNECTIONS-1:0] conn_idle;  // not live, no command pending
 
-  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_closed
-    assign conn_closed[conn] = i_conn_view[conn].state == CONN_CLOSED && !opening_r[conn];
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_state
+    assign conn_established[conn] = i_conn_view[conn].state == CONN_ESTABLISHED;
+    assign conn_live[conn] = conn_established[conn] || i_conn_view[conn].state == CONN_DRAINING;
+    assign conn_idle[conn] = !conn_live[conn] && !command_pending_r[conn];
   end
 
   // WRITE DECODE
@@ -229,20 +260,44 @@ module prg_oe_csr
   logic [CONN_W-1:0] write_conn;
   logic [CONN_FIELD_W-1:0] write_field;
   logic write_conn_valid;
-  logic write_conn_closed;
+  logic write_conn_idle;
   logic [OPCODE_W-1:0] command_opcode;
   logic [CONN_W-1:0] command_conn;
+  logic [CONN_INDEX_W-1:0] command_index;
   logic command_conn_valid;
-  logic command_conn_closed;
+  logic command_allowed;
+  conn_command_e command_kind;
 
   assign write_conn = aw_addr_r[CONN_STRIDE_W+:CONN_W];
   assign write_field = aw_addr_r[WORD_BYTES_W+:CONN_FIELD_W];
   assign write_conn_valid = aw_addr_r >= REG_CONN_BASE && 32'(write_conn) < CONNECTIONS;
-  assign write_conn_closed = conn_closed[write_conn[CONN_INDEX_W-1:0]];
+  assign write_conn_idle = conn_idle[write_conn[CONN_INDEX_W-1:0]];
   assign command_opcode = w_data_r[OPCODE_W-1:0];
   assign command_conn = w_data_r[COMMAND_CONN_LSB+:CONN_W];
+  assign command_index = command_conn[CONN_INDEX_W-1:0];
   assign command_conn_valid = 32'(command_conn) < CONNECTIONS;
-  assign command_conn_closed = conn_closed[command_conn[CONN_INDEX_W-1:0]];
+
+  // Connection commands and the state each needs
+  always_comb begin
+    command_kind = CONN_COMMAND_OPEN;
+    command_allowed = 1'b0;
+    unique case (command_opcode)
+      COMMAND_OPEN: begin
+        command_allowed = conn_idle[command_index];
+      end
+      COMMAND_DRAIN: begin
+        command_kind = CONN_COMMAND_DRAIN;
+        command_allowed = conn_established[command_index] && !command_pending_r[command_index];
+      end
+      COMMAND_ABORT: begin
+        command_kind = CONN_COMMAND_ABORT;
+        command_allowed = conn_live[command_index] && !command_pending_r[command_index];
+      end
+      default: begin
+      end
+    endcase
+    command_allowed &= command_conn_valid;
+  end
 
   always_comb begin
     write_select  = '0;
@@ -254,13 +309,14 @@ module prg_oe_csr
       REG_LOCAL_IP: write_select.local_ip = 1'b1;
       REG_IP_CONFIG: write_select.ip_config = 1'b1;
       REG_VERDICT_LATENCY: write_select.verdict_latency = 1'b1;
+      REG_RETRANSMIT_TIMEOUT: write_select.retransmit_timeout = 1'b1;
+      REG_RETRANSMIT_LIMITS: write_select.retransmit_limits = 1'b1;
       REG_IRQ_STATUS: write_select.irq_status = 1'b1;
       REG_IRQ_ENABLE: write_select.irq_enable = 1'b1;
       REG_COMMAND: begin
-        write_select.open = command_opcode == COMMAND_OPEN;
+        write_select.command = command_allowed;
         write_select.counter_clear = command_opcode == COMMAND_COUNTER_CLEAR;
-        write_refused = !w_strobe_full_r || !(write_select.counter_clear
-            || (write_select.open && command_conn_valid && command_conn_closed));
+        write_refused = !w_strobe_full_r || !(write_select.counter_clear || command_allowed);
       end
       // Writes to read-only registers are answered and have no effect.
       REG_ID, REG_CONFIG, REG_TIME: begin
@@ -269,7 +325,7 @@ module prg_oe_csr
         if (write_conn_valid) begin
           write_select.conn_setup = setup_field(write_field);
           write_mapped = 32'(write_field) < CONN_MAPPED_WORDS;
-          write_refused = write_select.conn_setup && !write_conn_closed;
+          write_refused = write_select.conn_setup && !write_conn_idle;
         end else begin
           write_mapped = in_block(aw_addr_r, REG_COUNTER_BASE, COUNTERS);
         end
@@ -328,6 +384,9 @@ module prg_oe_csr
   logic [31:0] local_ip_r;
   ip_config_t ip_config_r;
   logic [7:0] verdict_latency_r;
+  logic [TIMER_W-1:0] retransmit_timeout_r;
+  logic [BACKOFF_W-1:0] backoff_limit_r;
+  logic [RETRY_W-1:0] retry_limit_r;
   logic [IRQ_BITS-1:0] irq_status_r;
   logic [IRQ_BITS-1:0] irq_enable_r;
   logic irq_r;
@@ -338,29 +397,45 @@ module prg_oe_csr
   word_t local_mac_high_written;
   ip_config_t ip_config_written;
   word_t verdict_latency_written;
+  word_t retransmit_timeout_written;
+  limits_word_t limits_written;
   word_t irq_enable_written;
   word_t irq_clear_written;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [IRQ_BITS-1:0] irq_event;
   logic [IRQ_BITS-1:0] irq_clear;
+  limits_word_t limits_word;
+
+  assign limits_word = '{
+          reserved_high: '0,
+          retry_limit: retry_limit_r,
+          reserved_low: '0,
+          backoff_limit: backoff_limit_r
+      };
 
   always_comb begin
-    local_mac_high_written  = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
-    local_mac_low_written   = merge_bytes(local_mac_r[31:0], w_data_r, w_strobe_r);
-    local_ip_written        = merge_bytes(local_ip_r, w_data_r, w_strobe_r);
-    ip_config_written       = merge_bytes(ip_config_r, w_data_r, w_strobe_r);
+    local_mac_high_written = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
+    local_mac_low_written = merge_bytes(local_mac_r[31:0], w_data_r, w_strobe_r);
+    local_ip_written = merge_bytes(local_ip_r, w_data_r, w_strobe_r);
+    ip_config_written = merge_bytes(ip_config_r, w_data_r, w_strobe_r);
     verdict_latency_written = merge_bytes(CSR_DATA_W'(verdict_latency_r), w_data_r, w_strobe_r);
-    irq_enable_written      = merge_bytes(CSR_DATA_W'(irq_enable_r), w_data_r, w_strobe_r);
-    irq_clear_written       = merge_bytes('0, w_data_r, w_strobe_r);
+    retransmit_timeout_written =
+        merge_bytes(CSR_DATA_W'(retransmit_timeout_r), w_data_r, w_strobe_r);
+    limits_written = merge_bytes(limits_word, w_data_r, w_strobe_r);
+    irq_enable_written = merge_bytes(CSR_DATA_W'(irq_enable_r), w_data_r, w_strobe_r);
+    irq_clear_written = merge_bytes('0, w_data_r, w_strobe_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      local_mac_r       <= '0;
-      local_ip_r        <= '0;
-      ip_config_r       <= '{reserved: '0, tos: '0, ttl: TTL_RESET};
-      verdict_latency_r <= VERDICT_LATENCY_RESET;
-      irq_enable_r      <= '0;
+      local_mac_r          <= '0;
+      local_ip_r           <= '0;
+      ip_config_r          <= '{reserved: '0, tos: '0, ttl: TTL_RESET};
+      verdict_latency_r    <= VERDICT_LATENCY_RESET;
+      retransmit_timeout_r <= RETRANSMIT_TIMEOUT_RESET;
+      backoff_limit_r      <= BACKOFF_LIMIT_RESET;
+      retry_limit_r        <= RETRY_LIMIT_RESET;
+      irq_enable_r         <= '0;
     end else if (write_enable) begin
       if (write_select.local_mac_high) begin
         local_mac_r[47:32] <= local_mac_high_written[15:0];
@@ -378,17 +453,31 @@ module prg_oe_csr
       if (write_select.verdict_latency) begin
         verdict_latency_r <= verdict_latency_written[7:0];
       end
+      if (write_select.retransmit_timeout) begin
+        retransmit_timeout_r <= retransmit_timeout_written[TIMER_W-1:0];
+      end
+      if (write_select.retransmit_limits) begin
+        backoff_limit_r <= limits_written.backoff_limit;
+        retry_limit_r   <= limits_written.retry_limit;
+      end
       if (write_select.irq_enable) begin
         irq_enable_r <= irq_enable_written[IRQ_BITS-1:0];
       end
     end
   end
 
-  assign o_local_mac       = local_mac_r;
-  assign o_local_ip        = local_ip_r;
-  assign o_ip_ttl          = ip_config_r.ttl;
-  assign o_ip_tos          = ip_config_r.tos;
+  assign o_local_mac = local_mac_r;
+  assign o_local_ip = local_ip_r;
+  assign o_ip_ttl = ip_config_r.ttl;
+  assign o_ip_tos = ip_config_r.tos;
   assign o_verdict_latency = verdict_latency_r;
+
+  // Timer settings go out as written, a zero timeout included
+  assign o_timer_config = '{
+          timeout: retransmit_timeout_r,
+          backoff_limit: backoff_limit_r,
+          retry_limit: retry_limit_r
+      };
 
   // TIME BASE
   always_ff @(posedge i_clk) begin
@@ -409,7 +498,12 @@ module prg_oe_csr
         || i_txin_events.drop_long;
     irq_event[IRQ_LATE_VERDICT] = i_sched_events.late_verdict;
     irq_event[IRQ_RX_DROP] = i_rxparse_events.drop_app_room || i_rxparse_events.drop_host_room;
-    irq_event[IRQ_RX_ERROR] = i_rxparse_events.bad_checksum || i_rxparse_events.bad_fcs;
+    irq_event[IRQ_RX_ERROR] = i_rxparse_events.bad_checksum || i_rxparse_events.bad_fcs
+        || i_rxparse_events.truncated || i_rxparse_events.oversize;
+    irq_event[IRQ_DRAINED] = i_conn_events.drained;
+    irq_event[IRQ_PEER_RESET] = i_conn_events.peer_reset;
+    irq_event[IRQ_FAILED] = i_conn_events.failed;
+    irq_event[IRQ_PEER_FIN] = i_conn_events.fin;
   end
 
   assign irq_clear = write_enable && write_select.irq_status ? irq_clear_written[IRQ_BITS-1:0] : '0;
@@ -463,84 +557,145 @@ module prg_oe_csr
 
   assign o_conn_setup = setup_r;
 
-  // OPEN COMMAND
-  // A connection counts as open from its OPEN until the view shows it, so a second OPEN
-  // and setup writes are refused whatever the latency of the connection table.
-  logic open_valid_r;
-  open_t open_r;
-  logic open_enable;
-  conn_start_t open_start;
+  // CONNECTION COMMANDS
+  // The command goes out in the BVALID cycle. The state that allowed it is checked again
+  // there, because a connection can close by itself in between, and a DRAIN or ABORT of a
+  // connection that is no longer live must not reach the connection table.
+  logic command_valid_r;
+  conn_command_t command_r;
+  logic [CONNECTIONS-1:0] command_select_r;
+  logic command_enable;
+  logic [CONNECTIONS-1:0] command_still_allowed;
+  conn_command_e pending_kind_r[CONNECTIONS];
+  logic [CONNECTIONS-1:0] command_done;  // the view shows the pending command's effect
+  conn_start_t command_start;
 
-  assign open_enable = write_enable && write_select.open;
-  assign open_start  = start_r[command_conn[CONN_INDEX_W-1:0]];
+  assign command_enable = write_enable && write_select.command;
+  assign command_start  = start_r[command_index];
+
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_command
+    always_comb begin
+      unique case (command_r.kind)
+        CONN_COMMAND_OPEN: command_still_allowed[conn] = !conn_live[conn];
+        CONN_COMMAND_DRAIN: command_still_allowed[conn] = conn_established[conn];
+        default: command_still_allowed[conn] = conn_live[conn];
+      endcase
+      unique case (pending_kind_r[conn])
+        CONN_COMMAND_OPEN: command_done[conn] = conn_live[conn];
+        CONN_COMMAND_DRAIN: command_done[conn] = !conn_established[conn];
+        default: command_done[conn] = !conn_live[conn];
+      endcase
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_kind_r[conn] <= CONN_COMMAND_OPEN;
+      end else if (command_enable && command_conn == CONN_W'(conn)) begin
+        pending_kind_r[conn] <= command_kind;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_valid_r <= 1'b0;
-      open_r       <= '0;
-      opening_r    <= '0;
+      command_valid_r   <= 1'b0;
+      command_r         <= '0;
+      command_select_r  <= '0;
+      command_pending_r <= '0;
     end else begin
-      open_valid_r <= open_enable;
-      if (open_enable) begin
-        open_r.conn <= command_conn;
-        open_r.snd_nxt <= open_start.snd_start;
-        open_r.rcv_nxt <= open_start.rcv_start;
-        open_r.snd_window <= open_start.snd_window;
-        open_r.snd_scale <= open_start.snd_scale;
+      command_valid_r <= command_enable;
+      if (command_enable) begin
+        command_r.kind <= command_kind;
+        command_r.conn <= command_conn;
+        command_r.snd_nxt <= command_start.snd_start;
+        command_r.rcv_nxt <= command_start.rcv_start;
+        command_r.snd_window <= command_start.snd_window;
+        command_r.snd_scale <= command_start.snd_scale;
+        for (int conn = 0; conn < CONNECTIONS; conn++) begin
+          command_select_r[conn] <= command_conn == CONN_W'(conn);
+        end
       end
 
       for (int conn = 0; conn < CONNECTIONS; conn++) begin
-        if (open_enable && command_conn == CONN_W'(conn)) begin
-          opening_r[conn] <= 1'b1;
-        end else if (i_conn_view[conn].state != CONN_CLOSED) begin
-          opening_r[conn] <= 1'b0;
+        if (command_enable && command_conn == CONN_W'(conn)) begin
+          command_pending_r[conn] <= 1'b1;
+        end else if (command_done[conn]) begin
+          command_pending_r[conn] <= 1'b0;
         end
       end
     end
   end
 
-  assign o_open_valid = i_rst_n && open_valid_r;
-  assign o_open       = open_r;
+  assign o_command_valid = i_rst_n && command_valid_r
+      && |(command_select_r & command_still_allowed);
+  assign o_command = command_r;
 
   // EVENT COUNTERS
+  typedef logic [COUNT_STEP_W-1:0] step_t;
+
   word_t counter_r[COUNTERS];
-  logic [COUNTERS-1:0] counter_event;
+  step_t counter_step[COUNTERS];
   logic counter_clear;
+  step_t discarded;
+
+  assign discarded = step_t'(i_txbuf_events.discarded);
 
   always_comb begin
-    counter_event                                = '0;
-    counter_event[int'(COUNT_MSG_ACCEPTED)]      = i_txin_events.accepted;
-    counter_event[int'(COUNT_MSG_DROP_LENGTH)]   = i_txin_events.drop_length;
-    counter_event[int'(COUNT_MSG_DROP_CONN)]     = i_txin_events.drop_connection;
-    counter_event[int'(COUNT_MSG_DROP_ROOM)]     = i_txin_events.drop_room;
-    counter_event[int'(COUNT_MSG_DROP_GAP)]      = i_txin_events.drop_gap;
-    counter_event[int'(COUNT_MSG_DROP_SHORT)]    = i_txin_events.drop_short;
-    counter_event[int'(COUNT_MSG_DROP_LONG)]     = i_txin_events.drop_long;
-    counter_event[int'(COUNT_VERDICT_PASS)]      = i_txin_events.verdict_pass;
-    counter_event[int'(COUNT_VERDICT_CANCEL)]    = i_txin_events.verdict_cancel;
-    counter_event[int'(COUNT_MSG_CANCELLED)]     = i_sched_events.cancelled;
-    counter_event[int'(COUNT_MSG_DROPPED_HEAD)]  = i_sched_events.dropped_head;
-    counter_event[int'(COUNT_LATE_VERDICT)]      = i_sched_events.late_verdict;
-    counter_event[int'(COUNT_TX_MESSAGE_FRAMES)] = i_txframe_events.message_frame;
-    counter_event[int'(COUNT_TX_ACK_FRAMES)]     = i_txframe_events.ack_frame;
-    counter_event[int'(COUNT_TX_HOST_FRAMES)]    = i_txframe_events.host_frame;
-    counter_event[int'(COUNT_TX_ABORTED_FRAMES)] = i_txframe_events.aborted_frame;
-    counter_event[int'(COUNT_RX_FRAMES)]         = i_rxparse_events.frame;
-    counter_event[int'(COUNT_RX_APP_SEGMENTS)]   = i_rxparse_events.app_segment;
-    counter_event[int'(COUNT_RX_HOST_FRAMES)]    = i_rxparse_events.host_frame;
-    counter_event[int'(COUNT_RX_DROP_APP_ROOM)]  = i_rxparse_events.drop_app_room;
-    counter_event[int'(COUNT_RX_DROP_HOST_ROOM)] = i_rxparse_events.drop_host_room;
-    counter_event[int'(COUNT_RX_BAD_CHECKSUM)]   = i_rxparse_events.bad_checksum;
-    counter_event[int'(COUNT_RX_BAD_FCS)]        = i_rxparse_events.bad_fcs;
-    counter_event[int'(COUNT_RX_DELIVERED)]      = i_conn_events.delivered;
-    counter_event[int'(COUNT_RX_TRIMMED)]        = i_conn_events.trimmed;
-    counter_event[int'(COUNT_RX_OUT_OF_ORDER)]   = i_conn_events.out_of_order;
-    counter_event[int'(COUNT_RX_OLD)]            = i_conn_events.old_segment;
-    counter_event[int'(COUNT_ACKS)]              = i_conn_events.acked;
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      counter_step[counter] = '0;
+    end
+    counter_step[int'(COUNT_MSG_ACCEPTED)] = step_t'(i_txin_events.accepted);
+    counter_step[int'(COUNT_MSG_DROP_LENGTH)] = step_t'(i_txin_events.drop_length);
+    counter_step[int'(COUNT_MSG_DROP_CONN)] = step_t'(i_txin_events.drop_connection);
+    counter_step[int'(COUNT_MSG_DROP_ROOM)] = step_t'(i_txin_events.drop_room);
+    counter_step[int'(COUNT_MSG_DROP_GAP)] = step_t'(i_txin_events.drop_gap);
+    counter_step[int'(COUNT_MSG_DROP_SHORT)] = step_t'(i_txin_events.drop_short);
+    counter_step[int'(COUNT_MSG_DROP_LONG)] = step_t'(i_txin_events.drop_long);
+    counter_step[int'(COUNT_VERDICT_PASS)] = step_t'(i_txin_events.verdict_pass);
+    counter_step[int'(COUNT_VERDICT_CANCEL)] = step_t'(i_txin_events.verdict_cancel);
+    counter_step[int'(COUNT_MSG_CANCELLED)] = step_t'(i_sched_events.cancelled);
+    counter_step[int'(COUNT_MSG_DROPPED_HEAD)] = step_t'(i_sched_events.dropped_head);
+    counter_step[int'(COUNT_LATE_VERDICT)] = step_t'(i_sched_events.late_verdict);
+    counter_step[int'(COUNT_TX_MESSAGE_FRAMES)] = step_t'(i_txframe_events.message_frame);
+    counter_step[int'(COUNT_TX_ACK_FRAMES)] = step_t'(i_txframe_events.ack_frame);
+    counter_step[int'(COUNT_TX_HOST_FRAMES)] = step_t'(i_txframe_events.host_frame);
+    counter_step[int'(COUNT_TX_ABORTED_FRAMES)] = step_t'(i_txframe_events.aborted_frame);
+    counter_step[int'(COUNT_RX_FRAMES)] = step_t'(i_rxparse_events.frame);
+    counter_step[int'(COUNT_RX_APP_SEGMENTS)] = step_t'(i_rxparse_events.app_segment);
+    counter_step[int'(COUNT_RX_HOST_FRAMES)] = step_t'(i_rxparse_events.host_frame);
+    counter_step[int'(COUNT_RX_DROP_APP_ROOM)] = step_t'(i_rxparse_events.drop_app_room);
+    counter_step[int'(COUNT_RX_DROP_HOST_ROOM)] = step_t'(i_rxparse_events.drop_host_room);
+    counter_step[int'(COUNT_RX_BAD_CHECKSUM)] = step_t'(i_rxparse_events.bad_checksum);
+    counter_step[int'(COUNT_RX_BAD_FCS)] = step_t'(i_rxparse_events.bad_fcs);
+    counter_step[int'(COUNT_RX_DELIVERED)] = step_t'(i_conn_events.delivered);
+    counter_step[int'(COUNT_RX_TRIMMED)] = step_t'(i_conn_events.trimmed);
+    counter_step[int'(COUNT_RX_OUT_OF_ORDER)] = step_t'(i_conn_events.out_of_order);
+    counter_step[int'(COUNT_RX_OLD)] = step_t'(i_conn_events.old_segment);
+    counter_step[int'(COUNT_ACKS)] = step_t'(i_conn_events.acked);
+    counter_step[int'(COUNT_MSG_ACKED)] = step_t'(i_txbuf_events.acked);
+    counter_step[int'(COUNT_DISCARDED_ABORT)] =
+        (i_txbuf_events.discard_reason == CLOSE_ABORT) ? discarded : '0;
+    counter_step[int'(COUNT_DISCARDED_RESET)] =
+        (i_txbuf_events.discard_reason == CLOSE_RESET) ? discarded : '0;
+    counter_step[int'(COUNT_DISCARDED_FAILED)] =
+        (i_txbuf_events.discard_reason == CLOSE_FAILED) ? discarded : '0;
+    counter_step[int'(COUNT_LATE_PASS)] = step_t'(i_sched_events.late_pass);
+    counter_step[int'(COUNT_LATE_CANCEL)] = step_t'(i_sched_events.late_cancel);
+    counter_step[int'(COUNT_TX_RETRANSMIT)] = step_t'(i_txframe_events.retransmit_frame);
+    counter_step[int'(COUNT_TX_PROBE)] = step_t'(i_txframe_events.probe_frame);
+    counter_step[int'(COUNT_DUP_ACKS)] = step_t'(i_conn_events.dup_ack);
+    counter_step[int'(COUNT_FAST_RETRANSMITS)] = step_t'(i_conn_events.fast_retransmit);
+    counter_step[int'(COUNT_TIMEOUTS)] = step_t'(i_conn_events.timeout);
+    counter_step[int'(COUNT_RX_RESETS)] = step_t'(i_conn_events.peer_reset);
+    counter_step[int'(COUNT_RX_CHALLENGES)] = step_t'(i_conn_events.challenge);
+    counter_step[int'(COUNT_RX_FINS)] = step_t'(i_conn_events.fin);
+    counter_step[int'(COUNT_RX_TRUNCATED)] = step_t'(i_rxparse_events.truncated);
+    counter_step[int'(COUNT_RX_OVERSIZE)] = step_t'(i_rxparse_events.oversize);
   end
 
   assign counter_clear = write_enable && write_select.counter_clear;
 
+  // Saturating add, the carry out selects all ones
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || counter_clear) begin
       for (int counter = 0; counter < COUNTERS; counter++) begin
@@ -548,9 +703,9 @@ module prg_oe_csr
       end
     end else begin
       for (int counter = 0; counter < COUNTERS; counter++) begin
-        if (counter_event[counter] && counter_r[counter] != '1) begin
-          counter_r[counter] <= counter_r[counter] + 1'b1;
-        end
+        logic [CSR_DATA_W:0] sum;
+        sum = {1'b0, counter_r[counter]} + (CSR_DATA_W + 1)'(counter_step[counter]);
+        counter_r[counter] <= sum[CSR_DATA_W] ? '1 : sum[CSR_DATA_W-1:0];
       end
     end
   end
@@ -601,7 +756,14 @@ module prg_oe_csr
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       conn_words[conn] = setup_to_words(setup_r[conn], start_r[conn]);
       conn_words[conn][CONN_REG_STATE] = state_word_t'{
+          reserved_top: '0,
+          backoff: i_conn_view[conn].backoff,
+          retries: i_conn_view[conn].retries,
           reserved_high: '0,
+          dup_count: i_conn_view[conn].dup_count,
+          probe: i_conn_view[conn].probe,
+          go_back: i_conn_view[conn].go_back,
+          fin_received: i_conn_view[conn].fin_received,
           pending_ack: i_conn_view[conn].pending_ack,
           reserved_mid: '0,
           generation: i_conn_view[conn].generation,
@@ -613,6 +775,12 @@ module prg_oe_csr
       conn_words[conn][CONN_REG_SND_GNT] = i_conn_view[conn].snd_gnt;
       conn_words[conn][CONN_REG_RCV_NXT] = i_conn_view[conn].rcv_nxt;
       conn_words[conn][CONN_REG_SND_WND] = i_conn_view[conn].snd_wnd;
+      conn_words[conn][CONN_REG_TIMER] = timer_word_t'{
+          reserved: '0,
+          running: i_conn_view[conn].timer_running,
+          ticks: i_conn_view[conn].timer_ticks
+      };
+      conn_words[conn][CONN_REG_RECOVER] = i_conn_view[conn].recover;
     end
 
     selected_words = '0;
@@ -650,6 +818,8 @@ module prg_oe_csr
       REG_LOCAL_IP: read_data = local_ip_r;
       REG_IP_CONFIG: read_data = ip_config_r;
       REG_VERDICT_LATENCY: read_data = CSR_DATA_W'(verdict_latency_r);
+      REG_RETRANSMIT_TIMEOUT: read_data = CSR_DATA_W'(retransmit_timeout_r);
+      REG_RETRANSMIT_LIMITS: read_data = limits_word;
       REG_TIME: read_data = CSR_DATA_W'(time_r);
       REG_IRQ_STATUS: read_data = CSR_DATA_W'(irq_status_r);
       REG_IRQ_ENABLE: read_data = CSR_DATA_W'(irq_enable_r);
@@ -702,7 +872,7 @@ module prg_oe_csr
   quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_csr_awready && !o_csr_wready && !o_csr_bvalid
-      && !o_csr_arready && !o_csr_rvalid && !o_open_valid);
+      && !o_csr_arready && !o_csr_rvalid && !o_command_valid);
 
   // Manager rules
   awvalid_held_until_awready :
@@ -775,19 +945,37 @@ module prg_oe_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       perform && write_command && !w_strobe_full_r |=> o_csr_bresp == RESP_SLVERR);
 
-  open_pulse_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |=> !o_open_valid);
+  command_pulse_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_command_valid |=> !o_command_valid);
 
-  open_with_first_okay_response :
+  command_with_first_okay_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_valid |-> o_csr_bvalid && o_csr_bresp == RESP_OKAY && !$past(
+      o_command_valid |-> o_csr_bvalid && o_csr_bresp == RESP_OKAY && !$past(
       bvalid_r
   ));
 
-  open_only_when_closed :
+  command_only_in_allowed_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_enable |-> 32'(command_conn) < CONNECTIONS
-      && i_conn_view[command_conn[CONN_INDEX_W-1:0]].state == CONN_CLOSED);
+      command_enable |-> 32'(command_conn) < CONNECTIONS && !command_pending_r[command_index]
+      && (command_kind == CONN_COMMAND_OPEN ? !conn_live[command_index]
+      : command_kind == CONN_COMMAND_DRAIN ? conn_established[command_index]
+      : conn_live[command_index]));
+
+  command_state_held_at_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_command_valid |-> (o_command.kind == CONN_COMMAND_OPEN
+      ? !conn_live[o_command.conn[CONN_INDEX_W-1:0]]
+      : o_command.kind == CONN_COMMAND_DRAIN ? conn_established[o_command.conn[CONN_INDEX_W-1:0]]
+      : conn_live[o_command.conn[CONN_INDEX_W-1:0]]));
+
+  unknown_opcode_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      perform && write_command && !(command_opcode inside {COMMAND_OPEN, COMMAND_COUNTER_CLEAR,
+      COMMAND_DRAIN, COMMAND_ABORT}) |=> o_csr_bresp == RESP_SLVERR);
+
+  drain_discards_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_txbuf_events.discarded != '0 |-> i_txbuf_events.discard_reason != CLOSE_DRAINED);
 
   no_clear_on_partial_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_clear |-> w_strobe_full_r);
@@ -821,6 +1009,7 @@ module prg_oe_csr
   conn_setup_t [CONNECTIONS-1:0] setup_view;
   conn_start_t [CONNECTIONS-1:0] start_view;
   word_t [COUNTERS-1:0] count_view;
+  step_t [COUNTERS-1:0] step_view;
 
   always_comb begin
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
@@ -829,13 +1018,13 @@ module prg_oe_csr
     end
     for (int counter = 0; counter < COUNTERS; counter++) begin
       count_view[counter] = counter_r[counter];
+      step_view[counter]  = counter_step[counter];
     end
   end
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_conn_checks
-    setup_kept_while_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_conn_view[conn].state != CONN_CLOSED |=> $stable(
+    setup_kept_while_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) conn_live[conn] |=> $stable(
         setup_view[conn]
     ) && $stable(
         start_view[conn]
@@ -843,16 +1032,16 @@ module prg_oe_csr
 
     no_setup_write_unless_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        setup_write[conn] |-> i_conn_view[conn].state == CONN_CLOSED && !opening_r[conn]);
+        setup_write[conn] |-> !conn_live[conn] && !command_pending_r[conn]);
   end
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_checks
-    counter_steps_by_one :
+    counter_steps_by_its_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !counter_clear |=> count_view[counter] == $past(
-        count_view[counter]
-    ) + CSR_DATA_W'($past(
-        counter_event[counter] && count_view[counter] != '1
+        !counter_clear |=> 33'(count_view[counter]) == ($past(
+        33'(count_view[counter]) + 33'(step_view[counter])
+    ) > 33'(32'hFFFF_FFFF) ? 33'(32'hFFFF_FFFF) : $past(
+        33'(count_view[counter]) + 33'(step_view[counter])
     )));
 
     counter_cleared :
