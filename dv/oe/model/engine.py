@@ -230,6 +230,7 @@ class Connection:
         self.probe_requests = 0
         self.probe_optional = 0
         self.fin_received = False
+        self.recovery_low = 0  # earliest cycle of the expiry or duplicate ACK that asked for a resend
 
     @property
     def established(self):
@@ -474,6 +475,7 @@ class EngineModel:
         low, high = timer.expire_low, timer.expire_high
         timer.running = False
         self.active()
+        conn.recovery_low = low
         if conn.snd_una != conn.snd_nxt:
             conn.retries += 1
             self.count(Counter.TIMEOUTS)
@@ -786,6 +788,9 @@ class EngineModel:
             ConnReg.SND_WND: conn.snd_wnd,
         }
         return values[reg], Resp.OKAY, settled and reg not in conn.loose
+
+    def state_word_of(self, c):
+        return self.conns[c].state_word()
 
     def _timer_read(self, conn, sample, settled):
         timer = conn.timer
@@ -1220,7 +1225,7 @@ class EngineModel:
         conn.probe_requests = max(0, conn.probe_requests - 1)
         conn.probe_optional = 0
         self._check_header(conn, data, segment, (conn.snd_una - 1) & MASK32, b"", abort, what)
-        self._check_ack(conn, segment, conn.last_grant_low, first_cycle, what)
+        self._check_ack(conn, segment, max(conn.last_grant_low, conn.recovery_low), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
         self.notify("tx_probe", (conn.index, segment))
@@ -1245,7 +1250,7 @@ class EngineModel:
                 self.error(f"{what} is neither the next message of a go-back nor a fast retransmission")
         m.retransmissions += 1
         self._check_header(conn, data, segment, m.seq, bytes(m.payload), abort, what)
-        self._check_ack(conn, segment, conn.last_grant_low, first_cycle, what)
+        self._check_ack(conn, segment, max(conn.last_grant_low, conn.recovery_low), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
         self.notify("tx_retransmit", (m, segment, bool(abort), first_cycle))
@@ -1718,6 +1723,7 @@ class EngineModel:
         if conn.dup_count == 3 and not conn.go_back_active:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
             if head is not None:
+                conn.recovery_low = visible
                 self.count(Counter.FAST_RETRANSMITS)
                 conn.fast = head
                 conn.fast_optional = False

@@ -1,10 +1,12 @@
 import unittest
 
-from .engine import PENDING_CLEAR, PENDING_SET, EngineModel
+from .engine import ACKED, DISCARDED, PENDING_CLEAR, PENDING_SET, Check, EngineModel
 from .packets import (
     TCP_ACK,
+    TCP_FIN,
     TCP_PSH,
     TCP_RST,
+    TCP_SYN,
     build_segment,
     internet_checksum,
     keep_count,
@@ -20,6 +22,7 @@ from .registers import (
     Opcode,
     Reg,
     Resp,
+    State,
     command,
     conn_address,
     counter_address,
@@ -58,8 +61,8 @@ class Bench:
             m.message_cycle(self.cycle, 1, ready, data, user, last, self.ready_vector())
         if write is not None:
             address, data, strobe = write
-            resp = sorted(m.expected_write_response(address, data, strobe))[0]
-            m.csr_write(self.cycle, address, data, strobe, resp)
+            self.allowed = sorted(m.expected_write_response(address, data, strobe))
+            m.csr_write(self.cycle, address, data, strobe, self.allowed[0])
         self.cycle += 1
 
     def ready_vector(self):
@@ -74,9 +77,8 @@ class Bench:
             self.step()
 
     def write(self, address, data, strobe=0xF):
-        resp = sorted(self.model.expected_write_response(address, data, strobe))
         self.step(write=(address, data, strobe))
-        return resp
+        return self.allowed
 
     def setup(self, c, local_port=5000, remote_port=7000, window=0xFFFF, scale=0, rcv_window=0x2000):
         self.write(Reg.LOCAL_MAC_HI, LOCAL_MAC >> 32)
@@ -151,6 +153,21 @@ class Bench:
         self.model.tx_frame(first, last_offer, end, data, abort)
         self.step()
         return last_offer
+
+    def ack(self, c, ack, window=0xFFFF, seq=None, payload=b"", flags=None):
+        """A segment from the peer carrying an acknowledgement; returns the cycle of its last beat."""
+        seq = self.model.conns[c].rcv_nxt if seq is None else seq
+        self.receive(self.peer_frame(c, seq, ack, payload, window=window, flags=flags))
+        return self.cycle - 1
+
+    def command(self, opcode, c):
+        return self.write(Reg.COMMAND, command(opcode, c))
+
+    def sent(self, c, payload):
+        """A message whose frame starts 4 cycles after its first beat and ends good; returns its last cycle."""
+        first = self.message(c, payload)
+        self.engine_frame(c, payload, max(first + 4, self.cycle))
+        return self.cycle - 1
 
 
 class ModelTest(unittest.TestCase):
@@ -712,6 +729,478 @@ class ModelTest(unittest.TestCase):
         bench.idle_until(bench.cycle + 100)
         m.finish()
         self.assertClean(bench)
+
+    # RETRANSMISSION TIMER
+    #
+    # The model leaves reset in cycle 0, so cycle 1 is the first after reset and TIME[7:0] is cycle - 1. Connection
+    # 0 ticks in cycles 1, 257, 513, 769, 1025 and so on, and connection 1 one cycle later.
+
+    def timed_bench(self, timeout=2, limits=None, **setup):
+        bench = Bench()
+        bench.write(Reg.RETRANSMIT_TIMEOUT, timeout)
+        if limits is not None:
+            bench.write(Reg.RETRANSMIT_LIMITS, limits)
+        bench.setup(0, **setup)
+        return bench
+
+    def test_tick_cycles(self):
+        bench = Bench()
+        bench.step()
+        m = bench.model
+        self.assertEqual(m.tick_after(0, 1), 257)
+        self.assertEqual(m.tick_after(0, 0), 1)
+        self.assertEqual(m.tick_after(3, 1, 2), 260)
+        self.assertEqual(m.ticks_between(0, 2, 770), 3)
+        self.assertTrue(m.is_tick(2, 259))
+
+    def test_expiry_starts_a_go_back_from_snd_una(self):
+        # Two messages sent good, no ACK. The timer starts at the first frame end (cycle 29, applied at most 4
+        # cycles later) with 2 ticks, so it expires in the tick of cycle 513, the second after the start, and its
+        # effects are seen from cycle 514.
+        bench = self.timed_bench()
+        m = bench.model
+        conn = m.conns[0]
+        end = bench.sent(0, b"a" * 64)
+        self.assertEqual(end, 29)
+        self.assertEqual((conn.timer.expire_low, conn.timer.expire_high), (513, 513))
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(514)
+        self.assertEqual(m.counters[Counter.TIMEOUTS], 0)
+        bench.step()
+        self.assertEqual(m.counters[Counter.TIMEOUTS], 1)
+        self.assertEqual((conn.retries, conn.backoff), (1, 1))
+        self.assertEqual(conn.recover, (SND_START + 96) & 0xFFFFFFFF)
+        self.assertEqual([e[0].payload[:1] for e in conn.go_back], [b"a", b"b"])
+        # The restarted timer has 2 << 1 ticks from the expiry
+        self.assertEqual(conn.timer.expire_low, 513 + 4 * 256)
+        self.assertEqual(m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)[0] >> 8, 0x1104)
+        bench.engine_frame(0, b"a" * 64, 516, seq=SND_START)
+        bench.engine_frame(0, b"b" * 32, bench.cycle, seq=SND_START + 64)
+        self.assertEqual(m.counters[Counter.TX_RETRANSMIT_FRAMES], 2)
+        self.assertEqual(conn.go_back, [])
+        self.assertEqual(conn.snd_nxt, (SND_START + 96) & 0xFFFFFFFF)
+        self.assertClean(bench)
+
+    def test_retransmission_before_the_expiry_is_an_error(self):
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.engine_frame(0, b"a" * 64, 400, seq=SND_START)
+        self.assertErrors(bench, "neither the next message of a go-back nor a fast retransmission")
+
+    def test_go_back_carries_the_current_rcv_nxt(self):
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START, payload=b"xyz")
+        bench.idle_until(520)
+        bench.engine_frame(0, b"a" * 64, 520, seq=SND_START, ack=RCV_START)
+        self.assertErrors(bench, "carries ack")
+
+    def test_go_back_skips_a_message_acknowledged_before_its_grant(self):
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(520)
+        bench.ack(0, SND_START + 64)
+        self.assertEqual(len(m.conns[0].go_back), 1)
+        bench.engine_frame(0, b"b" * 32, bench.cycle + 2, seq=SND_START + 64)
+        self.assertEqual(m.counters[Counter.MSG_ACKED], 1)
+        self.assertTrue(m.conns[0].go_back_active)
+        self.assertClean(bench)
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 30, seq=SND_START)
+        self.assertErrors(bench, "after an ACK had covered it")
+
+    def test_go_back_must_keep_message_order(self):
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(520)
+        bench.engine_frame(0, b"b" * 32, 520, seq=SND_START + 64)
+        self.assertErrors(bench, "passes over")
+
+    def test_ack_resets_backoff_and_stops_the_timer(self):
+        bench = self.timed_bench()
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(520)
+        self.assertEqual(conn.backoff, 1)
+        bench.ack(0, SND_START + 64)
+        self.assertEqual((conn.backoff, conn.retries, conn.timer.running), (0, 0, False))
+        self.assertEqual(conn.go_back, [])
+        self.assertFalse(conn.go_back_active)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+
+    def test_ack_in_the_expiry_window_makes_the_expiry_optional(self):
+        # The ACK's last beat is in cycle 510, so it is applied in one of cycles 511 to 518, and the expiry in
+        # cycle 513 may come before or after it.
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(507)
+        last = bench.ack(0, SND_START + 64)
+        self.assertEqual(last, 510)
+        self.assertEqual(m.counter_range(Counter.TIMEOUTS), (0, 1))
+        self.assertEqual([optional for _, optional in m.conns[0].go_back], [True])
+        self.assertFalse(any("retransmissions" in w for w in m.outstanding()))
+        bench.engine_frame(0, b"b" * 32, 530, seq=SND_START + 64)
+        self.assertClean(bench)
+
+    def test_retry_limit_fails_the_connection(self):
+        # RETRY_LIMIT 1: the first expiry (cycle 513) goes back, the second (backoff 1, 4 ticks later, in cycle
+        # 1537) passes the limit and the connection fails with both messages held.
+        bench = self.timed_bench(limits=0x105)
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(514)
+        bench.engine_frame(0, b"a" * 64, 516, seq=SND_START)
+        bench.engine_frame(0, b"b" * 32, bench.cycle, seq=SND_START + 64)
+        bench.idle_until(1538)
+        self.assertEqual(m.conns[0].state, State.ESTABLISHED)
+        bench.step()
+        self.assertEqual(m.conns[0].state, State.FAILED)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_FAILED], 2)
+        self.assertEqual(m.counters[Counter.TIMEOUTS], 2)
+        self.assertEqual(m.irq_status, 1 << Irq.FAILED)
+        self.assertEqual(m.conservation(), 0)
+        self.assertEqual(m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)[0], 0x14)
+        self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.OKAY])
+        self.assertEqual(m.conns[0].generation, 2)
+        self.assertClean(bench)
+
+    def test_backoff_stops_at_its_limit(self):
+        bench = self.timed_bench(timeout=1, limits=0xF01)
+        conn = bench.model.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(257 + 256 * (2 + 2 + 2) + 2)
+        self.assertEqual((conn.retries, conn.backoff), (4, 1))
+        self.assertEqual(conn.timer.ticks, 2)
+
+    def test_timer_register_counts_ticks_left(self):
+        bench = self.timed_bench(timeout=5)
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(700)
+        m.last_activity = -1000
+        conn = m.conns[0]
+        self.assertEqual((conn.timer.expire_low, conn.timer.expire_high), (1281, 1281))
+        value, _, check = m._timer_read(conn, 700, True)
+        self.assertEqual(check.values, {1 << 16 | 3})
+
+    # FAST RETRANSMISSION
+
+    def three_duplicates(self, bench, window=0xFFFF):
+        for _ in range(3):
+            bench.ack(0, SND_START, window=window)
+
+    def test_third_duplicate_ack_resends_the_message_at_snd_una(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.ack(0, SND_START, window=0xFFFF)
+        bench.ack(0, SND_START, window=0xFFFF)
+        self.assertEqual(m.counters[Counter.FAST_RETRANSMITS], 0)
+        bench.ack(0, SND_START, window=0xFFFF)
+        self.assertEqual((m.counters[Counter.DUP_ACKS], m.counters[Counter.FAST_RETRANSMITS]), (3, 1))
+        self.assertEqual(m.state_word_of(0) >> 12 & 3, 3)
+        bench.ack(0, SND_START, window=0xFFFF)
+        self.assertEqual((m.counters[Counter.DUP_ACKS], m.counters[Counter.FAST_RETRANSMITS]), (4, 1))
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 3, seq=SND_START)
+        self.assertEqual(m.counters[Counter.TX_RETRANSMIT_FRAMES], 1)
+        self.assertClean(bench)
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 3, seq=SND_START)
+        self.assertErrors(bench, "neither the next message")
+
+    def test_segments_that_are_not_duplicate_acks(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.ack(0, SND_START)
+        bench.ack(0, SND_START)
+        bench.ack(0, SND_START)
+        self.assertEqual(m.counters[Counter.DUP_ACKS], 0)
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START, window=0x1000)
+        bench.ack(0, SND_START, payload=b"q")
+        bench.ack(0, SND_START, flags=TCP_ACK | TCP_FIN, seq=RCV_START + 5)
+        self.assertEqual(m.counters[Counter.DUP_ACKS], 0)
+        self.assertClean(bench)
+
+    def test_advancing_ack_withdraws_a_fast_retransmission(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        self.three_duplicates(bench)
+        bench.ack(0, SND_START + 64)
+        self.assertIsNone(m.conns[0].fast)
+        self.assertEqual(m.conns[0].dup_count, 0)
+        self.assertEqual(m.outstanding(), [])
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 30, seq=SND_START)
+        self.assertErrors(bench, "after an ACK had covered it")
+
+    def test_no_fast_retransmission_during_a_go_back(self):
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(520)
+        self.three_duplicates(bench, window=0xFFFF)
+        self.assertEqual((m.counters[Counter.DUP_ACKS], m.counters[Counter.FAST_RETRANSMITS]), (3, 0))
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 3, seq=SND_START)
+        bench.engine_frame(0, b"b" * 32, bench.cycle, seq=SND_START + 64)
+        self.assertClean(bench)
+
+    # WINDOW PROBES
+
+    def test_probe_at_expiry_when_the_head_does_not_fit(self):
+        # A is acknowledged with window 100. B (128 bytes) does not fit, so the timer starts when B is complete
+        # with 2 ticks and expires in cycle 513, which requests one probe at snd_una - 1.
+        bench = self.timed_bench(window=200)
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START + 64, window=100)
+        self.assertFalse(conn.timer.running)
+        bench.message(0, b"b" * 128)
+        self.assertTrue(conn.probe_wanted())
+        self.assertEqual(conn.timer.expire_high, 513)
+        self.assertEqual(m.state_word_of(0) >> 11 & 1, 1)
+        bench.engine_frame(0, b"", 400, seq=SND_START + 63)
+        self.assertErrors(bench, "without a timer expiry")
+        m.errors.clear()
+        bench.idle_until(515)
+        self.assertEqual(m.counters[Counter.TIMEOUTS], 0)
+        self.assertEqual((conn.backoff, conn.retries, conn.probe_requests), (1, 0, 1))
+        bench.engine_frame(0, b"", 520, seq=SND_START + 63)
+        self.assertEqual(m.counters[Counter.TX_PROBE_FRAMES], 2)
+        self.assertEqual(conn.probe_requests, 0)
+        bench.ack(0, SND_START + 64, window=300)
+        self.assertFalse(conn.probe_wanted())
+        bench.engine_frame(0, b"b" * 128, bench.cycle + 4)
+        self.assertClean(bench)
+
+    # RST, SYN AND FIN
+
+    def test_rst_at_rcv_nxt_resets_the_connection(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        bench.message(0, b"b" * 20)
+        bench.ack(0, SND_START, flags=TCP_RST)
+        conn = m.conns[0]
+        self.assertEqual(conn.state, State.RESET)
+        self.assertEqual(m.counters[Counter.RX_RESETS], 1)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_RESET], 2)
+        self.assertEqual(m.irq_status, 1 << Irq.PEER_RESET)
+        self.assertEqual(m.conservation(), 0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"late"))
+        self.assertEqual(len(m.host_expected), 1)
+        self.assertEqual(m.counters[Counter.RX_APP_SEGMENTS], 1)
+        self.assertClean(bench)
+
+    def test_rst_and_syn_in_window_get_a_challenge_ack(self):
+        # RCV_WINDOW is 0x2000: an RST 1 or 0x1FFF past rcv_nxt is challenged, one 0x2000 past or before is not.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for offset in (0x2000, -1):
+            bench.ack(0, SND_START, seq=(RCV_START + offset) & 0xFFFFFFFF, flags=TCP_RST)
+        self.assertEqual((m.counters[Counter.RX_CHALLENGES], m.conns[0].pending), (0, PENDING_CLEAR))
+        for offset in (1, 0x1FFF):
+            bench.ack(0, SND_START, seq=RCV_START + offset, flags=TCP_RST | TCP_ACK)
+        bench.ack(0, SND_START, flags=TCP_SYN | TCP_ACK, payload=b"syn")
+        self.assertEqual(m.counters[Counter.RX_CHALLENGES], 3)
+        self.assertEqual(m.conns[0].pending, PENDING_SET)
+        self.assertEqual((m.conns[0].state, m.conns[0].rcv_nxt), (State.ESTABLISHED, RCV_START))
+        self.assertEqual(m.app_expected, type(m.app_expected)())
+        self.assertClean(bench)
+
+    def test_fin_in_order_takes_one_sequence_number(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.ack(0, SND_START, seq=RCV_START + 9, flags=TCP_ACK | TCP_FIN)
+        self.assertEqual((conn.rcv_nxt, m.counters[Counter.RX_FINS]), (RCV_START, 0))
+        bench.ack(0, SND_START, seq=RCV_START, payload=b"bye", flags=TCP_ACK | TCP_FIN | TCP_PSH)
+        self.assertEqual(conn.rcv_nxt, RCV_START + 4)
+        self.assertEqual(m.counters[Counter.RX_FINS], 1)
+        self.assertTrue(conn.fin_received)
+        self.assertEqual(m.irq_status, 1 << Irq.PEER_FIN)
+        self.assertEqual(m.state_word_of(0) >> 8 & 3, 3)
+        bench.ack(0, SND_START, seq=RCV_START + 4, payload=b"more")
+        self.assertEqual(conn.rcv_nxt, RCV_START + 4)
+        self.assertEqual([p.data for p in m.app_expected], [b"bye"])
+        bench.engine_frame(0, b"", bench.cycle + 10, ack=RCV_START + 4)
+        self.assertEqual(conn.pending, PENDING_CLEAR)
+        bench.sent(0, b"c" * 10)
+        self.assertClean(bench)
+
+    # RECEIVE ERRORS
+
+    def test_truncated_and_oversize_frames(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        whole = bench.peer_frame(0, RCV_START, SND_START, bytes(100))
+        bench.receive(whole[:100])
+        self.assertEqual((m.counters[Counter.RX_TRUNCATED], m.counters[Counter.RX_BAD_CHECKSUM]), (1, 1))
+        self.assertEqual(m.counters[Counter.RX_APP_SEGMENTS], 1)
+        big = bench.peer_frame(0, RCV_START, SND_START, bytes(1460)) + bytes(10)
+        bench.receive(big)
+        self.assertEqual((m.counters[Counter.RX_OVERSIZE], m.counters[Counter.RX_BAD_CHECKSUM]), (1, 2))
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(1520)
+        bench.receive(arp)
+        self.assertEqual(m.counters[Counter.RX_OVERSIZE], 2)
+        self.assertEqual(len(m.host_expected[-1].data), 1520)
+        self.assertEqual(m.conns[0].rcv_nxt, RCV_START)
+        self.assertEqual(m.irq_status, 1 << Irq.RX_ERROR)
+        self.assertClean(bench)
+
+    # LIFECYCLE
+
+    def test_commands_and_their_refusals(self):
+        bench = Bench()
+        m = bench.model
+        self.assertEqual(bench.command(Opcode.DRAIN, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(5, 0), [Resp.SLVERR])
+        bench.setup(0)
+        self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.DRAIN, 4), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.DRAIN, 0), [Resp.OKAY])
+        self.assertEqual(m.conns[0].state, State.DRAINING)
+        self.assertEqual(bench.command(Opcode.DRAIN, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.SLVERR])
+        self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.OKAY])
+        self.assertEqual(m.conns[0].state, State.CLOSED)
+        self.assertEqual(bench.write(conn_address(0, ConnReg.SND_START), 5), [Resp.OKAY])
+        self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.OKAY])
+        self.assertEqual((m.conns[0].generation, m.conns[0].snd_una), (2, 5))
+        self.assertClean(bench)
+
+    def test_abort_discards_every_message_held(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 64)
+        bench.ack(0, SND_START + 64)
+        bench.idle_until(bench.cycle + 40)
+        bench.message(0, b"c" * 20)
+        spec = bench.message(0, b"d" * 64, spec=True)
+        bench.command(Opcode.ABORT, 0)
+        c = m.counters
+        self.assertEqual((c[Counter.MSG_ACKED], c[Counter.MSG_DISCARDED_ABORT]), (1, 3))
+        self.assertEqual(m.conservation(), 0)
+        self.assertEqual(m.irq_status, 0)
+        bench.step(verdict=False)
+        self.assertEqual((c[Counter.VERDICT_CANCEL], c[Counter.MSG_CANCELLED]), (1, 0))
+        self.assertEqual(m.spec_entries[0].end, DISCARDED)
+        self.assertTrue(spec > 0)
+        self.assertEqual(m.outstanding(), [])
+        m.finish()
+        self.assertClean(bench)
+
+    def test_frame_in_flight_at_an_abort_ends_with_the_mark(self):
+        # The ABORT's BVALID is in cycle 40, so a last beat first offered in cycle 41 or later must carry the mark.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        first = bench.message(0, b"a" * 200)
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, b"a" * 200)
+        bench.idle_until(40)
+        bench.command(Opcode.ABORT, 0)
+        m.begin_cycle(bench.cycle + 16)
+        m.tx_frame(first + 20, first + 35, bench.cycle + 16, data, 1)
+        self.assertEqual(m.counters[Counter.TX_ABORTED_FRAMES], 1)
+        self.assertClean(bench)
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        first = bench.message(0, b"a" * 200)
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, b"a" * 200)
+        bench.idle_until(40)
+        bench.command(Opcode.ABORT, 0)
+        m.begin_cycle(bench.cycle + 16)
+        m.tx_frame(first + 20, first + 35, bench.cycle + 16, data, 0)
+        self.assertErrors(bench, "ended without the abort mark")
+
+    def test_message_in_progress_is_dropped_at_a_close(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        beats = to_beats(bytes(64))
+        bench.step(beat=(beats[0][0], 64, 0))
+        bench.step(beat=(beats[1][0], 0, 0), write=(Reg.COMMAND, command(Opcode.ABORT, 0), 0xF))
+        self.assertEqual(m.counters[Counter.MSG_DROP_CONN], 1)
+        bench.step(beat=(beats[2][0], 0, 0))
+        bench.step(beat=(beats[3][0], 0, 1))
+        self.assertEqual(m.counters[Counter.MSG_ACCEPTED], 0)
+        self.assertEqual(m.input_state, "idle")
+        self.assertClean(bench)
+
+    def test_drain_ends_at_the_first_tick_with_an_empty_buffer(self):
+        # The ACK's last beat is in cycle 600, so the message is surely released by cycle 600 + 1 + 8 + 16.
+        # Connection 0 ticks in cycle 769, where the drain ends.
+        bench = self.timed_bench(timeout=100)
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        self.assertEqual(bench.command(Opcode.DRAIN, 0), [Resp.OKAY])
+        bench.message(0, b"late")
+        self.assertEqual(m.counters[Counter.MSG_DROP_CONN], 1)
+        bench.idle_until(597)
+        self.assertEqual(bench.ack(0, SND_START + 64), 600)
+        bench.idle_until(769)
+        self.assertEqual(m.conns[0].state, State.DRAINING)
+        bench.step()
+        self.assertEqual(m.conns[0].state, State.CLOSED)
+        self.assertEqual(m.irq_status, 1 << Irq.DRAIN_ENDED | 1 << Irq.MSG_DROPPED)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_ABORT], 0)
+        self.assertClean(bench)
+
+    def test_late_pass_and_late_cancel(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        first = bench.message(0, b"a" * 64, spec=True)
+        bench.engine_frame(0, b"a" * 64, first + 6, abort=True)
+        bench.step(verdict=True)
+        bench.engine_frame(0, b"a" * 64, bench.cycle + 4)
+        first = bench.message(0, b"b" * 64, spec=True)
+        bench.engine_frame(0, b"b" * 64, first + 6, abort=True)
+        bench.step(verdict=False)
+        m.settle()
+        c = m.counters
+        self.assertEqual((c[Counter.LATE_VERDICT], c[Counter.LATE_PASS], c[Counter.LATE_CANCEL]), (2, 1, 1))
+        self.assertEqual(c[Counter.MSG_CANCELLED], 1)
+        self.assertClean(bench)
+
+    def test_counter_ranges_after_an_undecided_close(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START + 64)
+        bench.command(Opcode.ABORT, 0)
+        self.assertEqual(m.counter_range(Counter.MSG_ACKED), (0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_DISCARDED_ABORT), (0, 1))
+        m.last_activity = -1000
+        _, _, check = m.read_value(counter_address(Counter.MSG_ACKED), bench.cycle)
+        self.assertIsInstance(check, Check)
+        self.assertEqual(list(check.values), [0, 1])
+        self.assertEqual(m.messages[0].end, ACKED)
 
 
 if __name__ == "__main__":
