@@ -65,6 +65,7 @@ from .registers import (
 RX_LAG = 8
 RELEASE_LAG = 16
 GRANT_LEAD = 3
+GRANT_PIPE = 16
 CLASSIFY_BEATS = 3
 OVERSIZE_BEATS = 95
 FRAME_LAG = 4
@@ -404,6 +405,9 @@ class EngineModel:
         self.ready_base = {"app": None, "host": None}
         self.last_activity = cycle
         self.messages = []  # every message past its first-beat checks since reset
+        self.previous_first = None
+        self.grant_low = 0
+        self.mac_idle = None  # last cycle without a valid beat on the MAC transmit stream
 
     def reset(self, cycle):
         """Called for every cycle in which the reset input is low."""
@@ -1049,6 +1053,10 @@ class EngineModel:
 
     # TRANSMIT FRAMES
 
+    def mac_tx_idle(self, cycle):
+        """A cycle in which o_mac_tx_tvalid was low."""
+        self.mac_idle = cycle
+
     def host_tx_frame(self, cycle, data):
         """A host frame whose last beat entered on the host transmit input in this cycle."""
         self.active()
@@ -1062,6 +1070,7 @@ class EngineModel:
         self.active()
         data = bytes(data)
         if self.host_tx and self.host_tx[0].data == data:
+            self.previous_first = first_cycle
             host = self.host_tx.popleft()
             self.count(Counter.TX_HOST_FRAMES)
             if first_cycle < host.ready_cycle:
@@ -1071,6 +1080,13 @@ class EngineModel:
                 self.count(Counter.TX_ABORTED_FRAMES)
             self.notify("tx_host", (data, host.ready_cycle, first_cycle))
             return
+        # A frame is granted no earlier than the first beat of the frame before it, which had left the grant
+        # register by then, nor more than GRANT_PIPE cycles before a cycle in which the MAC stream was idle, and
+        # no later than GRANT_LEAD cycles before its own first beat.
+        self.grant_low = (self.previous_first if self.previous_first is not None else 0) - GRANT_LEAD
+        if self.mac_idle is not None and self.mac_idle < first_cycle:
+            self.grant_low = max(self.grant_low, self.mac_idle - GRANT_PIPE)
+        self.previous_first = first_cycle
         segment = parse_segment(data)
         conn = self._match_tx(segment) if segment is not None else None
         if conn is None:
@@ -1257,7 +1273,7 @@ class EngineModel:
 
     def _take_retransmission(self, conn, m, grant_high):
         """Consume the go-back entry or fast retransmission that the frame of m answers."""
-        acked_before = self._una_at(conn, grant_high - RX_LAG)
+        acked_before = self._una_at(conn, self.grant_low - RX_LAG)
         if seq_diff((m.seq + m.length) & MASK32, acked_before) <= 0:
             self.error(f"retransmission of {m.describe()} granted after an ACK had covered it")
         entries = [entry[0] for entry in conn.go_back]
@@ -1274,7 +1290,7 @@ class EngineModel:
             conn.fast_optional = False
             return True
         for entry in list(conn.withdrawn):
-            if entry[0] is m and grant_high <= entry[1]:
+            if entry[0] is m and self.grant_low <= entry[1]:
                 conn.withdrawn.remove(entry)
                 return True
         return False

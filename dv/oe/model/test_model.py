@@ -46,12 +46,15 @@ class Bench:
         self.conn_ready = 0
         self.verdict_valid = False
         self.app_ready = 1
+        self.frame_from = None  # first cycle of the frame being placed, which keeps the MAC stream busy
 
     def step(self, beat=None, verdict=None, write=None, ready=1):
         m = self.model
         m.begin_cycle(self.cycle)
         m.output_ready("app", self.cycle, self.app_ready)
         m.output_ready("host", self.cycle, 1)
+        if self.frame_from is None or self.cycle < self.frame_from:
+            m.mac_tx_idle(self.cycle)
         verdict_ready = int(len(m.spec_entries) > m.verdicts_in)
         m.verdict_cycle(self.cycle, int(verdict is not None), verdict_ready, int(bool(verdict)))
         if beat is None:
@@ -148,10 +151,12 @@ class Bench:
         count = -(-len(data) // 16)
         last_offer = first + count - 1
         end = last_offer + stall
+        self.frame_from = first
         self.idle_until(end)
         self.model.begin_cycle(end)
         self.model.tx_frame(first, last_offer, end, data, abort)
         self.step()
+        self.frame_from = None
         return last_offer
 
     def ack(self, c, ack, window=0xFFFF, seq=None, payload=b"", flags=None):

@@ -281,6 +281,8 @@ class Monitor:
             # Outputs
             valid, ready = int(d.o_mac_tx_tvalid.value), int(d.i_mac_tx_tready.value)
             env.stats_mac_cycle(t, valid, ready)
+            if not valid:
+                model.mac_tx_idle(t)
             done = self.mac_tx.beat(t, valid, ready, self._mac_tx_sample)
             if done is not None:
                 first, last_offer, data, abort, _ = done
@@ -588,7 +590,9 @@ class Env:
         self.write_log = []
         self.read_log = []
         self.rx_log = []
-        self.frame_log = []  # (first, last offer, end, kind, connection, message serial, abort)
+        # (first, last offer, end, kind, connection, message serial, abort); kind is message, retransmit, ack,
+        # probe, host, old (granted before its connection closed) or unknown
+        self.frame_log = []
         self.app_log = []  # (first cycle, end cycle, connection, bytes, expected packet)
         self.app_bytes = {}
         self.host_waits = []  # cycles from a host frame's last input beat to its first beat on the MAC stream
@@ -736,8 +740,14 @@ class Env:
                 kind, conn, ack = "ack", item[0], item[1].ack
             elif name == "tx_message":
                 kind, serial, conn, ack = "message", item[0].serial, item[0].conn, item[1].ack
+            elif name == "tx_retransmit":
+                kind, serial, conn, ack = "retransmit", item[0].serial, item[0].conn, item[1].ack
+            elif name == "tx_probe":
+                kind, conn, ack = "probe", item[0], item[1].ack
+            elif name == "tx_old":
+                kind, conn = "old", item[0]
         self.frame_log.append((first, last_offer, end, kind, conn, serial, bool(abort)))
-        if conn is not None and not abort:
+        if conn is not None and ack is not None and not abort:
             self.acks.frame(conn, ack, end)
         if kind != "host":
             self.peer.on_frame(data, bool(abort), end)

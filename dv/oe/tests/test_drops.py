@@ -148,7 +148,7 @@ async def receive_room_drops(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def receive_errors(dut):
-    """Bad checksums, the FCS mark, SYN and RST, frames for the host, and an ACK above snd_nxt."""
+    """Bad checksums, the FCS mark, challenged SYN and RST, frames for the host, an ACK above snd_nxt, and a FIN."""
     env = Env(dut, seed=15)
     await env.start(connections=2)
     env.start_peer()
@@ -168,7 +168,8 @@ async def receive_errors(dut):
     broken[22] ^= 1
     env.receive(broken)
     env.receive(frame, fcs_bad=True)
-    env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), flags="R"))
+    # An RST past rcv_nxt inside the receive window and a SYN are challenged; neither moves the connection.
+    env.receive(peer.segment(p0, p0.snd_nxt + 1, bytes(30), flags="R"))
     env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), flags="SA"))
     env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), ip_options=True))
     env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), fragment=True))
@@ -179,16 +180,6 @@ async def receive_errors(dut):
     env.receive(peer.segment(p0, p0.snd_nxt, bytes(30), ack=(p0.rcv_nxt + 5000) & MASK32))
     await env.quiesce()
 
-    # FIN takes no sequence space and is not acknowledged; its data counts as usual
-    env.receive(peer.segment(p0, p0.snd_nxt, b"", flags="FA"))
-    fin = bytes(range(40))
-    seq = p0.snd_nxt
-    p0.stream += fin
-    p0.snd_nxt = (p0.snd_nxt + len(fin)) & MASK32
-    env.receive(peer.segment(p0, seq, fin, flags="FPA"))
-    await env.quiesce()
-    assert env.app_bytes.get(0, b"")[-len(fin):] == fin, "the data of a FIN segment was not delivered"
-
     # The window follows the newest segment only (SND.WL1 and SND.WL2)
     env.receive(peer.segment(p0, p0.snd_nxt, b"", window=1000))
     env.receive(peer.segment(p0, (p0.snd_nxt - 5) & MASK32, b"", window=2000))
@@ -197,12 +188,30 @@ async def receive_errors(dut):
     await env.check_registers()
     assert counters[Counter.RX_BAD_CHECKSUM] == 2
     assert counters[Counter.RX_BAD_FCS] == 1
-    assert counters[Counter.RX_DELIVERED] == 1, "a bad or ignored segment delivered bytes"
+    assert counters[Counter.RX_CHALLENGES] == 2
+    assert counters[Counter.RX_DELIVERED] == 0, "a bad or ignored segment delivered bytes"
     assert counters[Counter.RX_HOST_FRAMES] == 4
     env.receive(peer.data_segment(p0, 30))
     await env.quiesce()
     await env.check_registers()
+    assert counters[Counter.RX_DELIVERED] == 1
+
+    # A FIN with data in order delivers the data and takes one more sequence number, which the engine
+    # acknowledges; the data of a later segment is not delivered.
+    fin = bytes(range(40))
+    seq = p0.snd_nxt
+    p0.stream += fin
+    p0.snd_nxt = (p0.snd_nxt + len(fin) + 1) & MASK32
+    env.receive(peer.segment(p0, seq, fin, flags="FPA"))
+    await env.quiesce()
+    assert env.app_bytes.get(0, b"")[-len(fin):] == fin, "the data of a FIN segment was not delivered"
+    assert env.model.conns[0].rcv_nxt == p0.snd_nxt, "the FIN took no sequence number"
+    env.receive(peer.segment(p0, p0.snd_nxt, bytes(20)))
+    await env.quiesce()
+    await env.check_registers()
+    assert counters[Counter.RX_FINS] == 1
     assert counters[Counter.RX_DELIVERED] == 2
+    assert env.model.irq_status >> Irq.PEER_FIN & 1
     env.finish()
 
 

@@ -11,7 +11,8 @@ from test_meets import HELD, SegmentLog, advertise, message_frames, peer_ack, re
 from test_review import answer_bound
 
 BUDGET_CYCLES = 200000
-PROBE_WAIT = 20000  # cycles of quiet allowed before a window probe
+PROBE_TIMEOUT = 20  # ticks of the retransmission timer, which sends the probe at its expiry
+PROBE_WAIT = 256 * PROBE_TIMEOUT + 2000  # cycles of quiet allowed before a window probe
 
 
 async def send_one(env, length, spec=False):
@@ -101,7 +102,7 @@ async def reordered_window_only_acks(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def fast_retransmission_withdrawn(dut):
-    """Duplicate ACKs, then the ACK covering B while the MAC stalls: no frame at snd_una, C sent as a new frame."""
+    """Three duplicate ACKs while C's frame stalls unresolved, then the ACK covering B: no frame at snd_una."""
     stall = {"from": None, "cycles": 0}
 
     def mac_ready(cycle):
@@ -114,28 +115,32 @@ async def fast_retransmission_withdrawn(dut):
     peer.ack_delay = (HELD, HELD)
     p0 = peer.conns[0]
     model = env.model
+    counters = model.counters
     conn = model.conns[0]
     iss = conn.snd_una
     b = await send_one(env, 64)
     await env.wait_for(lambda: conn.snd_nxt == (iss + 64) & MASK32)
     since = len(env.frame_log)
+
+    # C's frame is granted and then held by the MAC, so C stays unresolved and nothing else of the connection
+    # can be granted while the duplicate ACKs and then the ACK covering B arrive.
+    env.verdicts.policy = lambda index: (True, 12)
+    first = env.cycle + 10
+    stall["from"] = first + 4
+    stall["cycles"] = 200
+    c = await send_one(env, 64, spec=True)
+    assert c.first_cycle == first
     for _ in range(3):
         await receive_at(env, advertise(peer, p0, p0.snd_nxt, b"", iss, p0.window), env.cycle + 2)
-
-    # A longest host frame holds the MAC while the ACK covering B arrives and C waits for its verdict.
-    stall["from"] = env.cycle + 2
-    stall["cycles"] = 200
-    env.host_frame(bytes([0xFF] * 6) + bytes([0x02, 0x77, 0, 0, 0, 1]) + b"\x88\xb5" + bytes(1500))
-    await ClockCycles(dut.i_clk, 130)
-    env.verdicts.policy = lambda index: (True, 12)
-    c = await send_one(env, 64, spec=True)
+    assert counters[Counter.FAST_RETRANSMITS] == 1 and conn.fast is b
     await receive_at(env, advertise(peer, p0, p0.snd_nxt, b"", (iss + 64) & MASK32, p0.window), env.cycle + 2)
-    await env.wait_for(lambda: conn.snd_una == (iss + 64) & MASK32)
-    await env.wait_for(lambda: model.counters[Counter.TX_MESSAGE_FRAMES] >= 2)
+    assert env.cycle < stall["from"] + stall["cycles"] - 10, "the stall ended before the ACK covering B"
+    await env.wait_for(lambda: counters[Counter.TX_MESSAGE_FRAMES] >= 2)
     await release(env)
     frames = [f[3:6] for f in env.frame_log[since:]]
-    assert frames == [("host", None, None), ("message", 0, c.serial)], f"frames after the duplicate ACKs: {frames}"
+    assert frames == [("message", 0, c.serial)], f"frames after B: {frames}"
     assert len(message_frames(env, b)) == 1 and c.verdict is True
+    assert counters[Counter.TX_RETRANSMIT_FRAMES] == 0
     await env.quiesce()
     await env.check_registers()
     env.finish()
@@ -146,12 +151,14 @@ async def persist_probe(dut):
     """A window update lost while a message waits for room: a probe at snd_una - 1 brings the peer's window back."""
     env = Env(dut, seed=84)
     await env.start(connections=1, window=192)
+    await env.set_timer(timeout=PROBE_TIMEOUT)
     env.start_peer()
     peer = env.peer
     peer.ack_delay = (HELD, HELD)
     p0 = peer.conns[0]
     conn = env.model.conns[0]
-    log = SegmentLog(env)
+    probe_log = []
+    env.subscribers.append(lambda kind, item, cycle: probe_log.append((cycle, item[1])) if kind == "tx_probe" else None)
     iss = conn.snd_una
     await send_one(env, 64)
     await env.wait_for(lambda: conn.snd_nxt == (iss + 64) & MASK32)
@@ -161,8 +168,8 @@ async def persist_probe(dut):
     # B does not fit a window of 100 and the peer's update to 192 is lost, so only a probe can move it.
     b = await send_one(env, 128)
     since = env.cycle
-    await env.wait_for(lambda: any(a[1] > since for a in log.acks) or env.cycle > since + PROBE_WAIT)
-    probes = [segment for _, end, segment in log.acks if end > since]
+    await env.wait_for(lambda: probe_log or env.cycle > since + PROBE_WAIT)
+    probes = [segment for _, segment in probe_log]
     assert probes, f"no window probe in {PROBE_WAIT} cycles while B waits for room"
     assert probes[0].seq == (iss + 63) & MASK32, f"probe carries seq {probes[0].seq:#010x}, not snd_una - 1"
     await receive_at(env, peer_ack(peer, p0, (iss + 64) & MASK32, 192), env.cycle + 10)

@@ -32,11 +32,11 @@ def mapped_addresses(connections):
 
 
 def unmapped_addresses(connections, rng):
-    addresses = [0x008, 0x00C, 0x028, 0x02C, 0x038, 0x03C, 0x044, 0x0FC, counter_address(len(Counter)), 0x7FC]
-    addresses += [conn_address(c, 0x38) for c in range(min(connections, 2))] + [conn_address(0, 0x3C)]
+    addresses = [0x008, 0x00C, 0x038, 0x03C, 0x044, 0x0FC, counter_address(len(Counter)), 0x7FC]
+    addresses += [conn_address(c, 0x40) for c in range(min(connections, 2))] + [conn_address(0, 0x44)]
     if connections < 32:
         addresses += [conn_address(connections, 0), conn_address(31, ConnReg.SND_UNA)]
-    addresses += [rng.randrange(0x170, 0x800) & ~3 for _ in range(4)]
+    addresses += [rng.randrange(counter_address(len(Counter)), 0x800) & ~3 for _ in range(4)]
     return addresses
 
 
@@ -67,7 +67,8 @@ async def strobes(dut):
     env = Env(dut, seed=22)
     rng = random.Random(22)
     await env.reset()
-    targets = [Reg.LOCAL_MAC_HI, Reg.LOCAL_MAC_LO, Reg.LOCAL_IP, Reg.IP_CONFIG, Reg.VERDICT_LATENCY, Reg.IRQ_ENABLE]
+    targets = [Reg.LOCAL_MAC_HI, Reg.LOCAL_MAC_LO, Reg.LOCAL_IP, Reg.IP_CONFIG, Reg.VERDICT_LATENCY, Reg.IRQ_ENABLE,
+               Reg.RETRANSMIT_TIMEOUT, Reg.RETRANSMIT_LIMITS]
     targets += [conn_address(c, r) for c in (0, env.connections - 1) for r in SETUP_REGISTERS]
     for address in targets:
         for strobe in (0xF, 0x1, 0x2, 0x4, 0x8, 0x5, 0xA, 0x0, 0x6):
@@ -192,7 +193,7 @@ async def counters_and_clear(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def interrupts(dut):
-    """Each status bit from its event, o_irq under every enable, clearing by writing one."""
+    """Status bits 0 to 3 from their events, o_irq under every enable, clearing by writing one."""
     env = Env(dut, seed=26)
     await env.start(connections=2, irq_enable=0)
     env.start_peer()
@@ -220,11 +221,13 @@ async def interrupts(dut):
     await env.quiesce()
     await env.check_registers()
     assert model.irq_status == 0xF, f"IRQ_STATUS {model.irq_status:#x} after one event of each kind"
-    for bit in Irq:
+    raised = [bit for bit in Irq if model.irq_status >> bit & 1]
+    for bit in raised:
         assert await irq_after(1 << bit) == 1, f"o_irq low with status bit {bit.name} enabled"
     assert await irq_after(0) == 0, "o_irq high with every interrupt disabled"
+    assert await irq_after(0xF0) == 0, "o_irq high with only the enables of clear status bits"
     await env.write_ok(Reg.IRQ_ENABLE, 0xF)
-    for bit in Irq:
+    for bit in raised:
         await env.write_strobe(Reg.IRQ_STATUS, 1 << bit, 0x1)
         await env.read(Reg.IRQ_STATUS)
     await ClockCycles(dut.i_clk, 3)
