@@ -77,6 +77,7 @@ class PeerConnection:
         self.open_window = window
         self.closed = False
         self.reopen_cycle = None
+        self.hold_data = False  # no new data from the peer, for a reset at a known sequence number
         self.resetting = False
         self.resets_sent = 0
         self.retired = False
@@ -140,6 +141,11 @@ class Peer:
 
     def note(self, name, count=1):
         self.applied[name] = self.applied.get(name, 0) + count
+
+    def chance(self, table, name):
+        """Draw for an impairment only when it is set, so runs without it keep their random streams."""
+        probability = table.get(name, 0)
+        return probability > 0 and self.rng.random() < probability
 
     def on_frame(self, data, abort, cycle):
         """A frame on the MAC transmit stream; returns the connection it belongs to, or None for other frames."""
@@ -206,33 +212,32 @@ class Peer:
     def _impair(self, conn, frame, cycle):
         kind, seq, _, payload, data = frame
         chance = self.impair_engine
-        roll = self.rng.random
         if conn.retired:
             return
         if self.engine_filter is not None and self.engine_filter(conn, kind, seq, payload):
             self.note("engine frame dropped by the test")
             self._missing(conn, seq, payload)
             return
-        if not payload and kind == "ack" and roll() < chance.get("ack_drop", 0):
+        if not payload and kind == "ack" and self.chance(chance, "ack_drop"):
             self.note("engine ack dropped")
             return
         lost = None
-        if roll() < chance.get("loss", 0):
+        if self.chance(chance, "loss"):
             lost = "engine frame lost"
-        elif roll() < chance.get("corrupt", 0):
+        elif self.chance(chance, "corrupt"):
             self._corrupted(conn, data)
             lost = "engine frame corrupted"
-        elif roll() < chance.get("fcs", 0):
+        elif self.chance(chance, "fcs"):
             lost = "engine frame with bad FCS"
         if lost is not None:
             self.note(lost)
             self._missing(conn, seq, payload)
             return
-        copies = 2 if roll() < chance.get("duplicate", 0) else 1
+        copies = 2 if self.chance(chance, "duplicate") else 1
         if copies == 2:
             self.note("engine frame duplicated")
         for _ in range(copies):
-            if roll() < chance.get("delay", 0):
+            if self.chance(chance, "delay"):
                 self.note("engine frame delayed")
                 due = cycle + self.rng.randint(*self.delay)
             else:
@@ -276,7 +281,7 @@ class Peer:
             self._found(conn, held_frame[1], held_frame[3])
             self._deliver(conn, held_frame, cycle)
             return
-        if self.rng.random() < self.impair_engine.get("reorder", 0):
+        if self.chance(self.impair_engine, "reorder"):
             self.note("engine frame reordered")
             self._missing(conn, frame[1], frame[3])
             conn.reordered = (cycle, frame)
@@ -576,7 +581,7 @@ class Peer:
         return True
 
     def new_data(self, cycle):
-        live = [c for c in self.conns.values() if not c.resetting]
+        live = [c for c in self.conns.values() if not c.resetting and not c.hold_data]
         if not live:
             return
         conn = self.rng.choice(live)
@@ -591,10 +596,12 @@ class Peer:
             start = (conn.snd_nxt - back) & MASK32
             self.data_segment(conn, size)
             self.queue("app", self.resend_segment(conn, start, back + size))
+            self.note("peer segment overlapping old bytes")
             return
         frame = self.data_segment(conn, size)
         if roll() < impair.get("loss", 0):
             # The next segment of the connection follows at once, so the engine sees it out of order.
+            self.note("peer segment lost")
             self.queue("app", self.data_segment(conn, self.rng.randint(*self.sizes)))
             return
         if roll() < impair.get("corrupt", 0):
@@ -602,16 +609,20 @@ class Peer:
             where = 54 + self.rng.randrange(size) if self.rng.random() < 0.7 else 22
             broken[where] ^= 0x5A
             self.queue("app", broken)
+            self.note("peer segment corrupted")
         if roll() < impair.get("fcs", 0):
             self.queue("app", frame, fcs_bad=True)
+            self.note("peer segment with bad FCS")
         if roll() < impair.get("reorder", 0) and self.outbox and self.outbox[-1][0] == "app":
             last = self.outbox.pop()
+            self.note("peer segment reordered")
             self.queue("app", frame)
             self.outbox.append(last)
         else:
             self.queue("app", frame)
         if roll() < impair.get("duplicate", 0):
             self.queue("app", frame)
+            self.note("peer segment duplicated")
         if roll() < impair.get("old", 0) and diff(conn.snd_una, conn.peer_start) > 0:
             done = diff(conn.snd_una, conn.peer_start)
             start = self.rng.randrange(done)
@@ -647,12 +658,12 @@ class Peer:
                 if conn.resetting:
                     continue
                 if conn.closed and conn.reopen_cycle is not None and cycle >= conn.reopen_cycle:
-                    self.reopen_window(conn, lose_update=self.rng.random() < self.update_loss)
+                    self.reopen_window(conn, lose_update=self.update_loss > 0 and self.rng.random() < self.update_loss)
                 elif not conn.closed and self.close_rate and self.rng.random() < self.close_rate:
                     self.close_window(conn, self.rng.randint(*self.close_hold))
                 if conn.ack_due is not None and cycle >= conn.ack_due:
                     ack = self.ack_segment(conn)
-                    if self.rng.random() < self.impair.get("ack_lost", 0):
+                    if self.chance(self.impair, "ack_lost"):
                         self.note("peer ack lost")
                     else:
                         self.queue("app", ack, front=True)
