@@ -231,7 +231,7 @@ class Connection:
         self.probe_requests = 0
         self.probe_optional = 0
         self.fin_received = False
-        self.recovery_low = 0  # earliest cycle of the expiry or duplicate ACK that asked for a resend
+        self.recovery_low = self.recovery_high = 0  # cycles of the expiry or duplicate ACK that asked for a resend
 
     @property
     def established(self):
@@ -479,7 +479,7 @@ class EngineModel:
         low, high = timer.expire_low, timer.expire_high
         timer.running = False
         self.active()
-        conn.recovery_low = low
+        conn.recovery_low, conn.recovery_high = low, high
         if conn.snd_una != conn.snd_nxt:
             conn.retries += 1
             self.count(Counter.TIMEOUTS)
@@ -1295,6 +1295,14 @@ class EngineModel:
                 return True
         return False
 
+    def _check_resends_first(self, conn, what):
+        """A new message granted surely after a resend was asked for, while that resend is still to come."""
+        waiting = [m for m, optional in conn.go_back if not optional]
+        if conn.fast is not None and not conn.fast_optional:
+            waiting.append(conn.fast)
+        if waiting and self.grant_low > conn.recovery_high + FRAME_LAG:
+            self.error(f"{what} granted while {waiting[0].describe()} waits to be resent")
+
     def _una_at(self, conn, cycle):
         values = conn.edge_history.between(cycle, cycle)
         return values[0][0] if values else conn.snd_una
@@ -1383,6 +1391,7 @@ class EngineModel:
         resolved = end_cycle + 1 if granted_unknown else (m.last_cycle if m.last_cycle is not None else m.drop_cycle)
         conn.last_grant_low = max(conn.last_grant_low, m.first_cycle, resolved or 0)
 
+        self._check_resends_first(conn, what)
         expected_abort = self._expected_abort(m, last_offer_cycle)
         if m.state == ARRIVING and not m.spec:
             self.error(f"{what} ended before the message's last beat arrived")
@@ -1592,7 +1601,9 @@ class EngineModel:
             return
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
-        room = self.app_room(first_cycle)
+        declared = int.from_bytes(data[16:18], "big") - 40
+        # A segment without payload stores nothing, so it needs no room.
+        room = self.app_room(first_cycle) if declared else True
         self.notify("app_room", (first_cycle, room, self._fifo_bounds(self.app_fifo, first_cycle), self.describe_fifo("app")))
         if room is None:
             self.error(f"testbench: app FIFO room for the segment in cycle {first_cycle} is not decided by the bounds")
@@ -1614,21 +1625,25 @@ class EngineModel:
             self.notify("rx_drop_app", (conn.index, segment))
             if good and not control:
                 self._rx_ack(conn, segment, visible)
-                self._set_pending(conn, visible)
+                if conn.live:
+                    self._set_pending(conn, visible)
             return
+        if not declared:
+            stored = StoredSegment(first_cycle, last_cycle, 0, 0, False)
         # The FIFO holds payload, aligned or not, so a segment takes at most one word more than its payload.
-        if good:
+        elif good:
             stored = StoredSegment(first_cycle, last_cycle, words(segment.payload_length), words(segment.payload_length) + 1, False)
         else:
             stored = StoredSegment(first_cycle, last_cycle, 0, words(max(0, min(len(data), OVERSIZE_BEATS * BEAT_BYTES) - HEADER_BYTES)) + 1, False)
-        self.app_fifo.append(stored)
+        if declared:
+            self.app_fifo.append(stored)
         delivered = b""
         if control:
             self._rx_control(conn, segment, visible)
         elif good:
             if self._rx_ack(conn, segment, visible):
                 delivered = self._rx_data(conn, segment, visible)
-            else:
+            elif conn.live:
                 self._set_pending(conn, visible)
         if delivered:
             stored.delivers = True
@@ -1670,6 +1685,12 @@ class EngineModel:
             self.notify("ack_above", (conn.index, ack))
             return False
         high = visible + RX_LAG - 1
+        timer = conn.timer
+        if seq_diff(ack, conn.snd_una) > 0 and timer.running and timer.expire_low <= high:
+            # The expiry and the ACK may meet: the expiry is taken, its frames allowed but not required.
+            self._expire(conn, optional=timer.expire_high >= visible)
+            if not conn.live:
+                return False
         duplicate = (
             not segment.flags & (TCP_SYN | TCP_FIN | TCP_RST)
             and segment.payload_length == 0
@@ -1702,10 +1723,6 @@ class EngineModel:
         return True
 
     def _ack_advance(self, conn, ack, visible, high):
-        timer = conn.timer
-        if timer.running and timer.expire_low <= high:
-            # The expiry and the ACK may meet: the expiry is taken, its frames allowed but not required.
-            self._expire(conn, optional=timer.expire_high >= visible)
         conn.snd_una = ack
         self.count(Counter.ACKS)
         for m in list(conn.buffer):
@@ -1739,7 +1756,7 @@ class EngineModel:
         if conn.dup_count == 3 and not conn.go_back_active:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
             if head is not None:
-                conn.recovery_low = visible
+                conn.recovery_low, conn.recovery_high = visible, visible + RX_LAG - 1
                 self.count(Counter.FAST_RETRANSMITS)
                 conn.fast = head
                 conn.fast_optional = False

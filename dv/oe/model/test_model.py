@@ -815,6 +815,16 @@ class ModelTest(unittest.TestCase):
         bench.engine_frame(0, b"a" * 64, bench.cycle + 30, seq=SND_START)
         self.assertErrors(bench, "after an ACK had covered it")
 
+    def test_new_message_waits_for_the_go_back(self):
+        # The expiry in cycle 513 asks for A again. A new message whose frame starts in cycle 600 was granted
+        # after cycle 517 at the earliest, because the MAC stream was idle until then, so it came before A.
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(560)
+        bench.message(0, b"n" * 16)
+        bench.engine_frame(0, b"n" * 16, 600)
+        self.assertErrors(bench, "waits to be resent")
+
     def test_go_back_must_keep_message_order(self):
         bench = self.timed_bench()
         bench.sent(0, b"a" * 64)
@@ -1051,6 +1061,19 @@ class ModelTest(unittest.TestCase):
         self.assertClean(bench)
 
     # RECEIVE ERRORS
+
+    def test_segment_without_payload_needs_no_room(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for k in range(32):
+            bench.receive(bench.peer_frame(0, RCV_START + k, SND_START, b"x"))
+        bench.receive(bench.peer_frame(0, RCV_START + 32, SND_START, b"x"))
+        self.assertEqual(m.counters[Counter.RX_DROP_APP_ROOM], 1)
+        bench.receive(bench.peer_frame(0, RCV_START + 32, SND_START + 0, window=0x1234))
+        self.assertEqual(m.counters[Counter.RX_DROP_APP_ROOM], 1)
+        self.assertEqual(m.conns[0].snd_wnd, 0x1234)
+        self.assertClean(bench)
 
     def test_truncated_and_oversize_frames(self):
         bench = Bench()
