@@ -639,7 +639,13 @@ class EngineModel:
             elif opcode == Opcode.DRAIN:
                 self.drain(c, cycle)
             elif opcode == Opcode.ABORT:
-                self._close(self.conns[c], State.CLOSED, cycle, cycle)
+                conn = self.conns[c]
+                if conn.live:
+                    self._close(conn, State.CLOSED, cycle, cycle)
+                else:
+                    # The engine had not yet applied the close that the model took first.
+                    conn.state = State.CLOSED
+                    conn.loose.add(ConnReg.STATE)
 
     def open(self, c, cycle):
         conn = self.conns[c]
@@ -703,7 +709,7 @@ class EngineModel:
                     self.loosen(Counter.MSG_DROPPED_HEAD, above=1)
                 self._end(m, DISCARDED, self.cycle)
                 continue
-            if m.spec and m.verdict is False and m.verdict_cycle + 1 < high:
+            if m.spec and m.verdict is False and m.verdict_cycle + 1 <= high:
                 self._cancel(m, self.cycle)
                 if m.verdict_cycle + 1 >= low:
                     self.loosen(Counter.MSG_CANCELLED, below=1)
@@ -888,6 +894,14 @@ class EngineModel:
             reason = Counter.MSG_DROP_LENGTH
         elif c >= self.connections or not self.conns[c].established:
             reason = Counter.MSG_DROP_CONN
+            conn = self.conns[c] if c < self.connections else None
+            if conn is not None and not conn.live and conn.close_high is not None and cycle <= conn.close_high:
+                # The close is not yet applied in every reading, so a one-beat message may be accepted and
+                # then discarded; a longer one is dropped at the close anyway.
+                if beats(length) == 1:
+                    self.loosen(Counter.MSG_DROP_CONN, below=1)
+                    self.loosen(Counter.MSG_ACCEPTED, above=1)
+                    self.loosen(DISCARD_COUNTERS[conn.state], above=1)
         else:
             self.check_conn_ready(c, cycle, conn_ready >> c & 1, strict=True)
             if not conn_ready >> c & 1:
@@ -1597,7 +1611,14 @@ class EngineModel:
                 if self._tuple_of(other, data):
                     self.error(f"testbench: frame in cycle {first_cycle} meets the undecided end of connection {other.index}'s drain")
         if conn is None:
-            self._rx_host(first_cycle, last_cycle, data[: OVERSIZE_BEATS * BEAT_BYTES], fcs_bad)
+            optional = False
+            for other in self.conns:
+                closing = other.close_high is not None and first_cycle + CLASSIFY_BEATS - 1 <= other.close_high
+                if not other.live and closing and self._tuple_of(other, data):
+                    # Classified before the close was applied, it is a segment discarded without effect.
+                    self.loosen(Counter.RX_APP_SEGMENTS, above=1)
+                    optional = True
+            self._rx_host(first_cycle, last_cycle, data[: OVERSIZE_BEATS * BEAT_BYTES], fcs_bad, optional)
             return
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
@@ -1812,7 +1833,7 @@ class EngineModel:
         self._set_pending(conn, visible)
         self.notify("rx_fin", conn.index)
 
-    def _rx_host(self, first_cycle, last_cycle, data, fcs_bad):
+    def _rx_host(self, first_cycle, last_cycle, data, fcs_bad, optional=False):
         self._prune(self.host_fifo)
         room = self.host_room(first_cycle)
         if room is None:
@@ -1820,12 +1841,14 @@ class EngineModel:
             room = True
         if not room:
             self.count(Counter.RX_DROP_HOST_ROOM)
+            if optional:
+                self.loosen(Counter.RX_DROP_HOST_ROOM, below=1)
             self.irq(Irq.RX_ROOM)
             self.notify("rx_drop_host", data)
             return
         stored = StoredSegment(first_cycle, last_cycle, words(len(data)), words(len(data)), True)
         self.host_fifo.append(stored)
-        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=bool(fcs_bad)))
+        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=bool(fcs_bad) or optional))
         self.notify("rx_host", data)
 
     # RECEIVE OUTPUTS

@@ -1198,6 +1198,42 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.counters[Counter.MSG_DISCARDED_ABORT], 0)
         self.assertClean(bench)
 
+    def test_verdicts_keep_their_binding_across_a_reopen(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.message(0, b"a" * 64, spec=True)
+        bench.command(Opcode.ABORT, 0)
+        bench.command(Opcode.OPEN, 0)
+        bench.idle_until(bench.cycle + 3)
+        bench.message(0, b"b" * 64, spec=True)
+        bench.step(verdict=False)
+        bench.step(verdict=True)
+        a, b = m.spec_entries
+        self.assertEqual((a.end, a.generation, b.generation), (DISCARDED, 1, 2))
+        self.assertEqual((b.verdict, m.counters[Counter.MSG_CANCELLED]), (True, 0))
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_ABORT], 1)
+        bench.engine_frame(0, b"b" * 64, bench.cycle + 2)
+        self.assertClean(bench)
+
+    def test_first_beat_while_a_reset_is_applied(self):
+        # The RST's last beat is in cycle L, so the close is applied in one of cycles L + 1 to L + 8. A one-beat
+        # message in cycle L + 3 is dropped, or accepted and then discarded.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        last = bench.ack(0, SND_START, flags=TCP_RST)
+        bench.idle_until(last + 3)
+        bench.message(0, b"x" * 10)
+        self.assertEqual(m.counter_range(Counter.MSG_DROP_CONN), (0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_ACCEPTED), (0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_DISCARDED_RESET), (0, 1))
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"late"))
+        self.assertTrue(m.host_expected[-1].optional)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"later"))
+        self.assertFalse(m.host_expected[-1].optional)
+        self.assertClean(bench)
+
     def test_late_pass_and_late_cancel(self):
         bench = Bench()
         m = bench.model

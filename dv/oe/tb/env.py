@@ -712,6 +712,9 @@ class Env:
     def _on_model_event(self, kind, item, cycle):
         if kind == "pending_set":
             self.acks.segment(item, cycle)
+        if kind in ("close", "open"):
+            # A closed connection owes no ACK, and a reopened one starts afresh.
+            self.acks.waiting.pop(item[0] if kind == "close" else item, None)
         if kind == "reset":
             self.acks.clear()
             self.peer.clear()
