@@ -972,7 +972,14 @@ class EngineModel:
             if held:
                 low_words += m.words
                 low_desc += 1
-            surely_free = m.release_cycle is not None and m.release_cycle + RX_LAG + RELEASE_LAG <= cycle
+            release = m.release_cycle
+            if release is None and cancelled and m.frames == []:
+                # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
+                # so it left the buffer without one.
+                known = m.verdict_cycle + 1 + GRANT_PIPE
+                if self.mac_idle is not None and self.mac_idle >= known:
+                    release = known
+            surely_free = release is not None and release + RX_LAG + RELEASE_LAG <= cycle
             freed_prefix = freed_prefix and surely_free
             if not freed_prefix:
                 high_words += m.words

@@ -1234,6 +1234,27 @@ class ModelTest(unittest.TestCase):
         self.assertFalse(m.host_expected[-1].optional)
         self.assertClean(bench)
 
+    def test_drain_waits_for_a_verdict_and_ends_after_a_cancel(self):
+        # B is cancelled in cycle 300 and never gets a frame. The MAC stream is idle, so the buffer is surely empty
+        # by cycle 301 + 16 + 8 + 16, and the drain ends in connection 0's tick of cycle 513.
+        bench = self.timed_bench(timeout=100)
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START + 64)
+        bench.message(0, b"b" * 64, spec=True)
+        bench.command(Opcode.DRAIN, 0)
+        bench.idle_until(300)
+        self.assertIn("end of the drain of connection 0", m.outstanding())
+        bench.step(verdict=False)
+        bench.idle_until(513)
+        self.assertEqual(m.conns[0].state, State.DRAINING)
+        bench.step()
+        self.assertEqual(m.conns[0].state, State.CLOSED)
+        self.assertEqual((m.counters[Counter.MSG_CANCELLED], m.counters[Counter.MSG_ACKED]), (1, 1))
+        self.assertEqual(m.conservation(), 0)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+
     def test_late_pass_and_late_cancel(self):
         bench = Bench()
         m = bench.model
