@@ -183,6 +183,7 @@ class Timer:
 
     def __init__(self):
         self.running = False
+        self.probe = False  # started for a window probe
         self.ticks = 0
         self.start_low = self.start_high = None
         self.expire_low = self.expire_high = None
@@ -461,9 +462,10 @@ class EngineModel:
     def retry_limit(self):
         return self.regs[Reg.RETRANSMIT_LIMITS] >> 8 & 0xF
 
-    def _start_timer(self, conn, low, high):
+    def _start_timer(self, conn, low, high, probe=False):
         timer = conn.timer
         timer.running = True
+        timer.probe = probe
         timer.ticks = min(MAX_TIMEOUT_TICKS, self.retransmit_timeout << conn.backoff)
         timer.start_low, timer.start_high = low, max(low, high)
         timer.expire_low = self.tick_after(conn.index, timer.start_low, timer.ticks)
@@ -480,6 +482,11 @@ class EngineModel:
         timer.running = False
         self.active()
         conn.recovery_low, conn.recovery_high = low, high
+        if conn.snd_una != conn.snd_nxt and timer.probe:
+            # A message sent after the window reopened found the probe's timer running. Whether that timer
+            # goes on, stops or restarts is not stated, so its expiry may or may not start a go-back.
+            optional = True
+            conn.loose.update({ConnReg.TIMER, ConnReg.STATE})
         if conn.snd_una != conn.snd_nxt:
             conn.retries += 1
             self.count(Counter.TIMEOUTS)
@@ -508,7 +515,7 @@ class EngineModel:
             conn.probe_requests = 1
             conn.probe_optional = int(optional)
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
-            self._start_timer(conn, low, high)
+            self._start_timer(conn, low, high, probe=True)
 
     def _drain_tick(self, conn, cycle):
         _, low_desc, _, high_desc = self._buffer_use(conn.index, cycle)
@@ -804,7 +811,7 @@ class EngineModel:
 
     def _timer_read(self, conn, sample, settled):
         timer = conn.timer
-        if not settled:
+        if not settled or ConnReg.TIMER in conn.loose:
             return 0, Resp.OKAY, False
         if not timer.running:
             # Ticks left of a stopped timer are not stated.
@@ -1331,7 +1338,7 @@ class EngineModel:
     def _probe_check(self, conn, low, high):
         """Start the timer when a probe becomes wanted with the timer stopped."""
         if conn.live and not conn.timer.running and conn.probe_wanted():
-            self._start_timer(conn, low, high)
+            self._start_timer(conn, low, high, probe=True)
 
     def earliest_start(self, m):
         n = m.beats
@@ -1743,7 +1750,7 @@ class EngineModel:
             if conn.snd_una != conn.snd_nxt:
                 self._start_timer(conn, visible, high)
             elif conn.probe_wanted():
-                self._start_timer(conn, visible, high)
+                self._start_timer(conn, visible, high, probe=True)
             else:
                 self._stop_timer(conn)
         self._probe_check(conn, visible, high)
@@ -1751,6 +1758,8 @@ class EngineModel:
         return True
 
     def _ack_advance(self, conn, ack, visible, high):
+        # Retries, backoff and the timer are set afresh by the ACK, whatever an undecided expiry did before it.
+        conn.loose.difference_update({ConnReg.STATE, ConnReg.TIMER})
         conn.snd_una = ack
         self.count(Counter.ACKS)
         for m in list(conn.buffer):
