@@ -1125,6 +1125,12 @@ class EngineModel:
             self.error(f"frame has {len(data)} bytes for an IP total length of {segment.total_length}")
         if self._old_generation(conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
             return
+        if not conn.live:
+            self.error(
+                f"frame in cycle {first_cycle} of connection {conn.index}, granted after its close in cycles "
+                f"{conn.close_low} to {conn.close_high}"
+            )
+            return
         conn.old_frames = 0
         header_only = segment.payload_length == 0 and segment.total_length == 40
         if header_only and segment.seq == (conn.snd_una - 1) & MASK32 and segment.seq != conn.snd_gnt:
@@ -1153,7 +1159,7 @@ class EngineModel:
 
     def _old_generation(self, conn, segment, data, first_cycle, last_offer_cycle, end_cycle, abort):
         """A frame granted before its connection closed: sent whole, with the abort mark once the close is seen."""
-        if not conn.old_frames:
+        if not conn.old_frames or self.grant_low > conn.close_high:
             return False
         if conn.live and self._new_generation_fits(conn, segment):
             return False
@@ -1181,7 +1187,10 @@ class EngineModel:
 
     def _new_generation_fits(self, conn, segment):
         if segment.payload_length == 0:
-            return segment.seq == conn.snd_gnt
+            probe = conn.probe_requests and segment.seq == (conn.snd_una - 1) & MASK32
+            return segment.seq == conn.snd_gnt or bool(probe)
+        if self._sent_message(conn, segment) is not None:
+            return True
         return segment.seq == conn.snd_gnt and any(bytes(m.payload) == bytes(segment.payload) for m in conn.messages)
 
     def _sent_message(self, conn, segment):

@@ -1165,6 +1165,19 @@ class ModelTest(unittest.TestCase):
         m.tx_frame(first + 20, first + 35, bench.cycle + 16, data, 0)
         self.assertErrors(bench, "ended without the abort mark")
 
+    def test_no_frame_of_a_closed_connection_after_an_idle_stream(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.message(0, b"a" * 100)
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, b"a" * 100)
+        bench.command(Opcode.ABORT, 0)
+        bench.idle_until(bench.cycle + 40)
+        m.begin_cycle(bench.cycle + 10)
+        m.tx_frame(bench.cycle + 1, bench.cycle + 10, bench.cycle + 10, data, 1)
+        self.assertErrors(bench, "granted after its close")
+
     def test_message_in_progress_is_dropped_at_a_close(self):
         bench = Bench()
         m = bench.model
