@@ -50,6 +50,7 @@ module prg_oe_rxparse
   localparam int unsigned HOST_COUNT_W = $clog2(HOST_FIFO_WORDS) + 1;
   localparam int unsigned SLOT_W = $clog2(APP_FIFO_FRAMES + 1);
   localparam int unsigned HOST_WORD_COUNT_W = $clog2(FRAME_WORDS + 1);
+  localparam int unsigned FRAME_BEATS_W = $clog2(FRAME_WORDS + 1);
   localparam int unsigned MIN_TOTAL_LENGTH = IP_HEADER_BYTES + TCP_HEADER_BYTES;
   localparam int unsigned MAX_TOTAL_LENGTH = MAX_FRAME_BYTES - ETH_HEADER_BYTES;
   // Datagram bytes from the start of the payload beat, given the total length
@@ -182,15 +183,18 @@ module prg_oe_rxparse
   logic [    BEAT_INDEX_W-1:0] s1_beat_r;
   logic [      BEAT_BYTES-1:0] s1_inside_r;  // bytes of the beat inside the IP datagram
   logic                        s1_beyond_r;  // the datagram goes on past this beat
+  logic                        s1_oversize_r;  // a beat past the largest frame
   logic [    BEAT_INDEX_W-1:0] next_beat_r;
+  logic [   FRAME_BEATS_W-1:0] frame_beats_r;  // beats of the frame so far, saturating
   logic [PAYLOAD_LENGTH_W-1:0] ip_left_r;  // datagram bytes from the next payload beat on
   logic                        ip_left_load;
   logic [PAYLOAD_LENGTH_W-1:0] ip_left_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r  <= 1'b0;
-      next_beat_r <= BEAT_FIRST;
+      s1_valid_r    <= 1'b0;
+      next_beat_r   <= BEAT_FIRST;
+      frame_beats_r <= '0;
     end else begin
       s1_valid_r <= i_mac_rx_tvalid;
       if (i_mac_rx_tvalid) begin
@@ -199,19 +203,25 @@ module prg_oe_rxparse
         end else if (next_beat_r != BEAT_LATER) begin
           next_beat_r <= next_beat_r + 1'b1;
         end
+        if (i_mac_rx_tlast) begin
+          frame_beats_r <= '0;
+        end else if (32'(frame_beats_r) < FRAME_WORDS) begin
+          frame_beats_r <= frame_beats_r + 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_mac_rx_tvalid) begin
-      s1_data_r   <= i_mac_rx_tdata;
-      s1_keep_r   <= i_mac_rx_tkeep;
-      s1_last_r   <= i_mac_rx_tlast;
-      s1_user_r   <= i_mac_rx_tuser;
-      s1_beat_r   <= next_beat_r;
+      s1_data_r <= i_mac_rx_tdata;
+      s1_keep_r <= i_mac_rx_tkeep;
+      s1_last_r <= i_mac_rx_tlast;
+      s1_user_r <= i_mac_rx_tuser;
+      s1_beat_r <= next_beat_r;
       s1_inside_r <= (next_beat_r >= BEAT_PAYLOAD) ? first_bytes(ip_left_r) : '1;
       s1_beyond_r <= (next_beat_r < BEAT_PAYLOAD) || (32'(ip_left_r) > BEAT_BYTES);
+      s1_oversize_r <= 32'(frame_beats_r) == FRAME_WORDS;
     end
   end
 
@@ -368,6 +378,7 @@ module prg_oe_rxparse
   logic                  ip_ok_r;
   logic                  tcp_ok;
   logic                  truncated;
+  logic                  oversize;
 
   always_comb begin
     tcp_select   = '0;
@@ -409,6 +420,7 @@ module prg_oe_rxparse
 
   assign tcp_ok    = residue_zero(tcp_pair);
   assign truncated = s1_beyond_r || |(s1_inside_r & ~s1_keep_r);
+  assign oversize  = frame_end && s1_oversize_r;
 
   // SEGMENT SUMMARY
   logic         segment_end;
@@ -425,7 +437,7 @@ module prg_oe_rxparse
     summary_nxt.window = (s1_beat_r == BEAT_PAYLOAD) ? field16(s1_data_r, AT_WINDOW) : window_r;
     summary_nxt.flags = flags_r;
     summary_nxt.payload_length = payload_length_r;
-    summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated;
+    summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated && !s1_oversize_r;
     summary_nxt.fcs_ok = !s1_user_r;
     summary_nxt.stored = class_store_r && payload_length_r != '0;
   end
@@ -642,6 +654,8 @@ module prg_oe_rxparse
     events_nxt.drop_app_room  = segment_end && !class_store_r && payload_length_r != '0;
     events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
     events_nxt.bad_fcs        = frame_end && s1_user_r;
+    events_nxt.truncated      = segment_end && truncated;
+    events_nxt.oversize       = oversize;
     events_nxt.host_frame     = frame_end && host_frame && host_open;
     events_nxt.drop_host_room = frame_end && host_frame && !host_open;
   end
@@ -674,7 +688,8 @@ module prg_oe_rxparse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !word_joined && !word_tail);
 
   app_writes_fit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) app_write |-> 32'(app_used) < APP_FIFO_WORDS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      app_write |-> 32'(app_used) < APP_FIFO_WORDS);
 
   app_frames_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(app_frames_r) <= APP_FIFO_FRAMES);
@@ -685,6 +700,14 @@ module prg_oe_rxparse
 
   host_rewind_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_rewind_r |-> !host_write);
+
+  oversize_segment_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      segment_end && s1_oversize_r |-> !summary_nxt.checksum_ok);
+
+  host_frame_cut_at_largest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_write |-> 32'(host_words) < FRAME_WORDS);
 
   segment_not_written_to_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> host_frame);

@@ -11,12 +11,12 @@ RTL = ["prg_oe_pkg.sv", "prg_fifo.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.s
        "prg_oe_rxparse.sv", "prg_oe_rxout.sv"]
 TOP = "prg_oe_rxpath_tb"
 TESTS = ["mixed_traffic", "latency", "trims_and_ranges", "gaps_and_stalls", "app_fifo_full", "host_fifo_full",
-         "reset_mid_traffic"]
-# Every test runs at the default size; the smallest and largest table run the mixed traffic
+         "reset_mid_traffic", "receive_errors"]
+# Every test runs at the default size; the smallest and largest table run the mixed traffic and the receive errors
 CONFIGS = {
     "default": dict(CONNECTIONS=8, tests=TESTS),
-    "small": dict(CONNECTIONS=4, tests=["mixed_traffic", "gaps_and_stalls"]),
-    "large": dict(CONNECTIONS=32, tests=["mixed_traffic", "gaps_and_stalls"]),
+    "small": dict(CONNECTIONS=4, tests=["mixed_traffic", "gaps_and_stalls", "receive_errors"]),
+    "large": dict(CONNECTIONS=32, tests=["mixed_traffic", "gaps_and_stalls", "receive_errors"]),
 }
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Werror-USERFATAL"]
 

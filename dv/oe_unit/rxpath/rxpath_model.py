@@ -61,6 +61,8 @@ EVENTS = Layout(
     ("drop_host_room", 1),
     ("bad_checksum", 1),
     ("bad_fcs", 1),
+    ("truncated", 1),
+    ("oversize", 1),
 )
 EVENT_NAMES = [name for name, _, _ in EVENTS.fields]
 
@@ -206,9 +208,20 @@ def classify(config, data):
     return None
 
 
+def truncated(data):
+    """A segment whose frame ends before its IP total length."""
+    return 14 + int.from_bytes(data[16:18], "big") > len(data)
+
+
+def oversize(data):
+    """A frame longer than the largest frame's beat count, whatever it carries."""
+    return len(data) > FRAME_WORDS * BEAT_BYTES
+
+
 def checksum_ok(data):
+    """A truncated or oversize segment is discarded as if its checksum were wrong."""
     total_length = int.from_bytes(data[16:18], "big")
-    if 14 + total_length > len(data):
+    if truncated(data) or oversize(data):
         return False
     if ones_sum(data[14:34]) != 0xFFFF:
         return False
@@ -391,6 +404,7 @@ def random_frame(rng, maker, peers, config, weights=None):
         "ipv6": 1,
         "short": 1,
         "oversize": 1,
+        "oversize_segment": 1,
     }
     if weights:
         kinds.update(weights)
@@ -432,6 +446,12 @@ def _frame_of_kind(rng, maker, peers, config, kind):
                 frame = data_segment(peer.next, rng.randint(20, 300), False, kind=kind)
                 total = int.from_bytes(frame.data[16:18], "big")
             maker.truncate(frame, rng.randint(3 * BEAT_BYTES + 1, 14 + total - 1))
+        return frame
+    if kind == "oversize_segment":
+        # A good segment padded past the largest frame: 1,521 bytes at least
+        length = maker.payload_length()
+        frame = data_segment(peer.next, length, False, flags="PA", kind=kind)
+        frame.data += bytes(rng.getrandbits(8) for _ in range(oversize_pad(rng, len(frame.data))))
         return frame
     if kind == "overlap":
         back = rng.randint(1, 200)
@@ -488,6 +508,15 @@ def _frame_of_kind(rng, maker, peers, config, kind):
     if kind == "oversize":
         return maker.oversize()
     return maker.arp()
+
+
+def oversize_pad(rng, length, beats=None):
+    """Padding that takes a frame of length bytes past the largest frame, to a chosen beat count."""
+    limit = FRAME_WORDS * BEAT_BYTES
+    if beats is None:
+        beats = rng.choice([FRAME_WORDS + 1, FRAME_WORDS + 1, FRAME_WORDS + 2, FRAME_WORDS + 5])
+    target = rng.randint(max(limit + 1, (beats - 1) * BEAT_BYTES + 1), beats * BEAT_BYTES)
+    return max(0, target - length)
 
 
 def annotate(config, frame):

@@ -25,7 +25,10 @@ from rxpath_model import (
     annotate,
     expected_host_bytes,
     make_config,
+    oversize,
+    oversize_pad,
     random_frame,
+    truncated,
     words_of,
 )
 
@@ -108,6 +111,7 @@ class RxBench:
         self.expected_host = deque()
         self.app_beats = []
         self.host_beats = []
+        self.early_host = deque()
         self.app_first_cycle = None
         self.events = Counter()
         self.expected_events = Counter()
@@ -135,12 +139,17 @@ class RxBench:
         self.expected_events["frame"] += 1
         if frame.bad_fcs:
             self.expected_events["bad_fcs"] += 1
+        if oversize(frame.data):
+            self.expected_events["oversize"] += 1
+            self.stats["oversize frames"] += 1
         if frame.app_conn is not None:
             self.pending_summaries.append(frame)
             self.expected_events["app_segment"] += 1
             # A segment with the FCS mark counts as a bad FCS only
             if not frame.summary["checksum_ok"] and not frame.bad_fcs:
                 self.expected_events["bad_checksum"] += 1
+            if truncated(frame.data):
+                self.expected_events["truncated"] += 1
             if frame.summary["payload_length"]:
                 words = words_of(frame.summary["payload_length"])
                 frame.stored, frame.room = self.room_outcome(self.app_room_mode, self.app_room, words)
@@ -260,7 +269,8 @@ class RxBench:
         for _ in range(limit):
             await self.step()
             busy = (self.mac or self.pending_summaries or self.pending_host or self.decisions
-                    or self.expected_app or self.expected_host or self.app_beats or self.host_beats)
+                    or self.expected_app or self.expected_host or self.app_beats or self.host_beats
+                    or self.early_host)
             if not busy and not self.hold_decisions:
                 for _ in range(8):
                     await self.step()
@@ -328,8 +338,11 @@ class RxBench:
             self.checker.expect(stored == frame.stored, f"{tag}: host stored is {stored}, expected {frame.stored}")
         self.host_room.resolve(frame.room, stored)
         if stored:
-            self.expected_host.append(frame)
             self.expected_events["host_frame"] += 1
+            if self.early_host:
+                self.compare_host(frame, self.early_host.popleft())
+            else:
+                self.expected_host.append(frame)
         else:
             self.expected_events["drop_host_room"] += 1
 
@@ -391,27 +404,33 @@ class RxBench:
         self.host_beats.append((data, keep, last))
         if last:
             beats, self.host_beats = self.host_beats, []
-            if not self.expected_host:
+            if self.expected_host:
+                self.compare_host(self.expected_host.popleft(), beats)
+            elif self.pending_host:
+                # A frame cut after its 95th beat can leave before its own last beat arrives
+                self.early_host.append(beats)
+            else:
                 self.checker.expect(False, f"cycle {self.cycle}: host frame with none expected")
-                return
-            frame = self.expected_host.popleft()
-            expected = expected_host_bytes(frame.data)
-            seen = b""
-            for index, (chunk, beat_keep, _) in enumerate(beats):
-                count = bin(beat_keep).count("1")
-                want = min(BEAT_BYTES, len(expected) - BEAT_BYTES * index)
-                self.checker.expect(beat_keep == (1 << max(want, 0)) - 1,
-                                    f"cycle {self.cycle}: host frame {frame.serial} beat {index} tkeep "
-                                    f"{beat_keep:#06x}, expected {want} bytes")
-                seen += chunk[:count]
-            self.checker.expect(seen == expected, f"cycle {self.cycle}: host frame {frame.serial} ({frame.kind}) "
-                                f"{len(seen)} bytes differ from the {len(expected)} expected")
-            self.stats["host frames"] += 1
+
+    def compare_host(self, frame, beats):
+        expected = expected_host_bytes(frame.data)
+        seen = b""
+        for index, (chunk, beat_keep, _) in enumerate(beats):
+            count = bin(beat_keep).count("1")
+            want = min(BEAT_BYTES, len(expected) - BEAT_BYTES * index)
+            self.checker.expect(beat_keep == (1 << max(want, 0)) - 1,
+                                f"cycle {self.cycle}: host frame {frame.serial} beat {index} tkeep "
+                                f"{beat_keep:#06x}, expected {want} bytes")
+            seen += chunk[:count]
+        self.checker.expect(seen == expected, f"cycle {self.cycle}: host frame {frame.serial} ({frame.kind}) "
+                            f"{len(seen)} bytes differ from the {len(expected)} expected")
+        self.stats["host frames"] += 1
 
     def finish(self):
         self.checker.expect(not self.pending_summaries, f"{len(self.pending_summaries)} summaries missing")
         self.checker.expect(not self.expected_app, f"{len(self.expected_app)} app packets missing")
         self.checker.expect(not self.expected_host, f"{len(self.expected_host)} host frames missing")
+        self.checker.expect(not self.early_host, f"{len(self.early_host)} host frames left unmatched")
         for name in EVENT_NAMES:
             self.checker.expect(self.events[name] == self.expected_events[name],
                                 f"event {name}: {self.events[name]} pulses, expected {self.expected_events[name]}")
@@ -430,7 +449,7 @@ def random_traffic(bench, frames, weights=None, gap=0.0):
 def app_only():
     return {name: 0 for name in ("truncated", "wrong_port", "wrong_ip", "closed", "other_mac", "other_dst_ip",
                                  "ip_options", "fragment", "tcp_options", "udp", "arp", "icmp", "ipv6",
-                                 "short", "oversize")}
+                                 "short", "oversize", "oversize_segment")}
 
 
 # TESTS
@@ -582,4 +601,82 @@ async def reset_mid_traffic(dut):
             bench.mac.clear()
             random_traffic(bench, 10)
     await bench.run()
+    bench.finish()
+
+
+@cocotb.test()
+async def receive_errors(dut):
+    """Truncated and oversize segments are discarded and counted, oversize host frames cut after 95 beats."""
+    bench = RxBench(dut, test_rng("receive_errors"), connections_from_env())
+    await bench.start()
+    rng = bench.rng
+    maker = bench.maker
+    open_peers = [peer for peer in bench.peers if peer.conn.open]
+    limit = FRAME_WORDS * BEAT_BYTES
+    directed = Counter()
+
+    def good_segment(length, advance=True):
+        peer = rng.choice(open_peers)
+        frame = maker.segment(peer.conn, peer.next, peer.payload(peer.next, length), flags="PA", kind="app")
+        if advance:
+            peer.next = (peer.next + length) & 0xFFFFFFFF
+        return frame
+
+    def queue(frame, bad_fcs=False):
+        frame.bad_fcs = bad_fcs
+        bench.queue_frame(frame)
+        if frame.app_conn is not None and truncated(frame.data):
+            directed["truncated"] += 1
+        if oversize(frame.data):
+            directed["oversize"] += 1
+        # A good segment right behind each error shows the next frame is parsed from its first beat
+        bench.queue_frame(good_segment(rng.randint(0, 300)))
+
+    # Truncated segments: cut inside the header beats, at the payload start, one byte short and between
+    for length in [0, 1, 10, 11, 26, 100, 600, MAX_PAYLOAD]:
+        total = 54 + length
+        cuts = {3 * BEAT_BYTES + 1, 50, 53, 54, total - 1, rng.randint(3 * BEAT_BYTES + 1, total - 1)}
+        for keep in sorted(cut for cut in cuts if 3 * BEAT_BYTES < cut < total):
+            frame = maker.truncate(good_segment(length, advance=False), keep)
+            frame.kind = "truncated"
+            queue(frame, bad_fcs=rng.random() < 0.2)
+    # A frame cut to three beats is too short to classify and goes to the host stream
+    frame = maker.truncate(good_segment(200, advance=False), 3 * BEAT_BYTES)
+    frame.kind = "three_beats"
+    queue(frame)
+
+    # Oversize segments, good in every other respect: from one byte past 95 beats to well beyond
+    for length in [0, 1, 16, 700, MAX_PAYLOAD]:
+        for beats in (FRAME_WORDS + 1, FRAME_WORDS + 2, FRAME_WORDS + 9):
+            frame = good_segment(length, advance=False)
+            frame.data += bytes(rng.getrandbits(8) for _ in range(oversize_pad(rng, len(frame.data), beats)))
+            frame.kind = "oversize_segment"
+            queue(frame, bad_fcs=rng.random() < 0.2)
+    # Exactly 95 beats is not oversize: the padded segment is delivered
+    for length in [0, 5, MAX_PAYLOAD]:
+        frame = good_segment(length)
+        frame.data += bytes(rng.getrandbits(8) for _ in range(limit - len(frame.data)))
+        frame.kind = "padded_to_limit"
+        queue(frame)
+
+    # Host frames of 95 beats pass whole, longer ones are cut
+    for size in (limit - 1, limit, limit + 1, limit + 16, limit + 17, limit + 200):
+        frame = maker.ipv6_like(size - 14)
+        frame.kind = "host_size"
+        queue(frame, bad_fcs=rng.random() < 0.2)
+    closed = [peer for peer in bench.peers if not peer.conn.open]
+    for _ in range(3):
+        peer = rng.choice(closed or open_peers)
+        frame = maker.segment(peer.conn, peer.next, peer.payload(peer.next, 700), flags="PA", kind="host_oversize",
+                              sport=None if closed else peer.conn.remote_port ^ 0x4000)
+        frame.data += bytes(rng.getrandbits(8) for _ in range(oversize_pad(rng, len(frame.data))))
+        queue(frame)
+
+    # The same errors again inside random traffic, with gaps inside frames
+    weights = dict(truncated=6, oversize=4, oversize_segment=6)
+    random_traffic(bench, 150, weights=weights, gap=0.1)
+    await bench.run()
+    for name in ("truncated", "oversize"):
+        bench.checker.expect(bench.events[name] >= directed[name] > 0,
+                             f"{bench.events[name]} {name} events for {directed[name]} directed frames")
     bench.finish()
