@@ -11,6 +11,8 @@
 #define PRG_OE_IP_CONFIG_OFFSET            0x01Cu
 #define PRG_OE_VERDICT_LATENCY_OFFSET      0x020u
 #define PRG_OE_TIME_OFFSET                 0x024u
+#define PRG_OE_RETRANSMIT_TIMEOUT_OFFSET   0x028u
+#define PRG_OE_RETRANSMIT_LIMITS_OFFSET    0x02Cu
 #define PRG_OE_IRQ_STATUS_OFFSET           0x030u
 #define PRG_OE_IRQ_ENABLE_OFFSET           0x034u
 #define PRG_OE_COMMAND_OFFSET              0x040u
@@ -38,10 +40,14 @@
 #define PRG_OE_CONN_SND_GNT_OFFSET         0x2Cu
 #define PRG_OE_CONN_RCV_NXT_OFFSET         0x30u
 #define PRG_OE_CONN_SND_WND_OFFSET         0x34u
+#define PRG_OE_CONN_TIMER_OFFSET           0x38u
+#define PRG_OE_CONN_RECOVER_OFFSET         0x3Cu
 
 #define PRG_OE_ID_VALUE                    0x50524F01u
 #define PRG_OE_IP_CONFIG_RESET             0x00000040u
 #define PRG_OE_VERDICT_LATENCY_RESET       12u
+#define PRG_OE_RETRANSMIT_TIMEOUT_RESET    1406u
+#define PRG_OE_RETRANSMIT_LIMITS_RESET     0x00000806u
 #define PRG_OE_COUNTER_MAX                 0xFFFFFFFFu
 
 /* ID */
@@ -79,6 +85,15 @@
 #define PRG_OE_TIME_SHIFT                  0u
 #define PRG_OE_TIME_MASK                   0x0000FFFFu
 
+/* RETRANSMIT_TIMEOUT in timer ticks of 256 cycles, 0 taken as 1, and RETRANSMIT_LIMITS */
+#define PRG_OE_TICK_CYCLES                 256u
+#define PRG_OE_RETRANSMIT_TIMEOUT_SHIFT    0u
+#define PRG_OE_RETRANSMIT_TIMEOUT_MASK     0x0000FFFFu
+#define PRG_OE_LIMITS_BACKOFF_SHIFT        0u
+#define PRG_OE_LIMITS_BACKOFF_MASK         0x0000000Fu
+#define PRG_OE_LIMITS_RETRY_SHIFT          8u
+#define PRG_OE_LIMITS_RETRY_MASK           0x00000F00u
+
 /* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
 #define PRG_OE_IRQ_MSG_DROP_SHIFT          0u
 #define PRG_OE_IRQ_MSG_DROP_MASK           0x00000001u
@@ -88,7 +103,15 @@
 #define PRG_OE_IRQ_RX_DROP_MASK            0x00000004u
 #define PRG_OE_IRQ_RX_ERROR_SHIFT          3u
 #define PRG_OE_IRQ_RX_ERROR_MASK           0x00000008u
-#define PRG_OE_IRQ_ALL_MASK                0x0000000Fu
+#define PRG_OE_IRQ_DRAINED_SHIFT           4u
+#define PRG_OE_IRQ_DRAINED_MASK            0x00000010u
+#define PRG_OE_IRQ_PEER_RESET_SHIFT        5u
+#define PRG_OE_IRQ_PEER_RESET_MASK         0x00000020u
+#define PRG_OE_IRQ_FAILED_SHIFT            6u
+#define PRG_OE_IRQ_FAILED_MASK             0x00000040u
+#define PRG_OE_IRQ_PEER_FIN_SHIFT          7u
+#define PRG_OE_IRQ_PEER_FIN_MASK           0x00000080u
+#define PRG_OE_IRQ_ALL_MASK                0x000000FFu
 
 /* COMMAND takes 32-bit stores only; a narrower store answers SLVERR */
 #define PRG_OE_COMMAND_WSTRB               0xFu
@@ -98,6 +121,8 @@
 #define PRG_OE_COMMAND_CONN_MASK           0x00001F00u
 #define PRG_OE_COMMAND_OPEN                1u
 #define PRG_OE_COMMAND_COUNTER_CLEAR       2u
+#define PRG_OE_COMMAND_DRAIN               3u
+#define PRG_OE_COMMAND_ABORT               4u
 
 /* Connection STATE */
 #define PRG_OE_STATE_STATE_SHIFT           0u
@@ -106,12 +131,30 @@
 #define PRG_OE_STATE_GENERATION_MASK       0x00000030u
 #define PRG_OE_STATE_PENDING_ACK_SHIFT     8u
 #define PRG_OE_STATE_PENDING_ACK_MASK      0x00000100u
+#define PRG_OE_STATE_FIN_RECEIVED_SHIFT    9u
+#define PRG_OE_STATE_FIN_RECEIVED_MASK     0x00000200u
+#define PRG_OE_STATE_GO_BACK_SHIFT         10u
+#define PRG_OE_STATE_GO_BACK_MASK          0x00000400u
+#define PRG_OE_STATE_PROBE_SHIFT           11u
+#define PRG_OE_STATE_PROBE_MASK            0x00000800u
+#define PRG_OE_STATE_DUP_COUNT_SHIFT       12u
+#define PRG_OE_STATE_DUP_COUNT_MASK        0x00003000u
+#define PRG_OE_STATE_RETRIES_SHIFT         16u
+#define PRG_OE_STATE_RETRIES_MASK          0x000F0000u
+#define PRG_OE_STATE_BACKOFF_SHIFT         20u
+#define PRG_OE_STATE_BACKOFF_MASK          0x00F00000u
 
 #define PRG_OE_CONN_CLOSED                 0u
 #define PRG_OE_CONN_ESTABLISHED            1u
 #define PRG_OE_CONN_DRAINING               2u
 #define PRG_OE_CONN_RESET                  3u
 #define PRG_OE_CONN_FAILED                 4u
+
+/* Connection TIMER */
+#define PRG_OE_TIMER_TICKS_SHIFT           0u
+#define PRG_OE_TIMER_TICKS_MASK            0x0000FFFFu
+#define PRG_OE_TIMER_RUNNING_SHIFT         16u
+#define PRG_OE_TIMER_RUNNING_MASK          0x00010000u
 
 /* Connection PORTS */
 #define PRG_OE_PORTS_REMOTE_SHIFT          0u
@@ -157,6 +200,22 @@
 #define PRG_OE_COUNT_RX_OUT_OF_ORDER       25u
 #define PRG_OE_COUNT_RX_OLD                26u
 #define PRG_OE_COUNT_ACKS                  27u
-#define PRG_OE_COUNTERS                    28u
+#define PRG_OE_COUNT_MSG_ACKED             28u
+#define PRG_OE_COUNT_MSG_DISCARDED_ABORT   29u
+#define PRG_OE_COUNT_MSG_DISCARDED_RESET   30u
+#define PRG_OE_COUNT_MSG_DISCARDED_FAILED  31u
+#define PRG_OE_COUNT_LATE_PASS             32u
+#define PRG_OE_COUNT_LATE_CANCEL           33u
+#define PRG_OE_COUNT_TX_RETRANSMIT_FRAMES  34u
+#define PRG_OE_COUNT_TX_PROBE_FRAMES       35u
+#define PRG_OE_COUNT_DUP_ACKS              36u
+#define PRG_OE_COUNT_FAST_RETRANSMITS      37u
+#define PRG_OE_COUNT_TIMEOUTS              38u
+#define PRG_OE_COUNT_RX_RESETS             39u
+#define PRG_OE_COUNT_RX_CHALLENGES         40u
+#define PRG_OE_COUNT_RX_FINS               41u
+#define PRG_OE_COUNT_RX_TRUNCATED          42u
+#define PRG_OE_COUNT_RX_OVERSIZE           43u
+#define PRG_OE_COUNTERS                    44u
 
 #endif /* PRG_OE_REGS_H */
