@@ -86,35 +86,6 @@ module prg_oe_csr
   } ip_config_t;
 
   typedef struct packed {
-    logic [7:0]              reserved_top;
-    logic [BACKOFF_W-1:0]    backoff;
-    logic [RETRY_W-1:0]      retries;
-    logic [1:0]              reserved_high;
-    logic [DUP_COUNT_W-1:0]  dup_count;
-    logic                    probe;
-    logic                    go_back;
-    logic                    fin_received;
-    logic                    pending_ack;
-    logic [1:0]              reserved_mid;
-    logic [GENERATION_W-1:0] generation;
-    logic                    reserved_low;
-    conn_state_e             state;
-  } state_word_t;
-
-  typedef struct packed {
-    logic [CSR_DATA_W-TIMER_W-2:0] reserved;
-    logic                          running;
-    logic [TIMER_W-1:0]            ticks;
-  } timer_word_t;
-
-  typedef struct packed {
-    logic [CSR_DATA_W-RETRY_W-LIMITS_RETRY_LSB-1:0] reserved_high;
-    logic [RETRY_W-1:0]                             retry_limit;
-    logic [LIMITS_RETRY_LSB-BACKOFF_W-1:0]          reserved_low;
-    logic [BACKOFF_W-1:0]                           backoff_limit;
-  } limits_word_t;
-
-  typedef struct packed {
     logic [15:0] local_port;
     logic [15:0] remote_port;
   } ports_word_t;
@@ -217,6 +188,33 @@ module prg_oe_csr
     start.snd_window = words[CONN_REG_SND_WINDOW][WINDOW_W-1:0];
     start.snd_scale  = words[CONN_REG_SND_WINDOW][WINDOW_W+:SCALE_W];
     return start;
+  endfunction
+
+  // Live fields of a connection from the connection table
+  function automatic conn_words_t view_to_words(input conn_words_t setup_words,
+                                                input conn_view_t view);
+    conn_words_t words;
+    words = setup_words;
+    words[CONN_REG_STATE] = '0;
+    words[CONN_REG_STATE][$bits(conn_state_e)-1:0] = view.state;
+    words[CONN_REG_STATE][STATE_GENERATION_LSB+:GENERATION_W] = view.generation;
+    words[CONN_REG_STATE][STATE_PENDING_BIT] = view.pending_ack;
+    words[CONN_REG_STATE][STATE_FIN_BIT] = view.fin_received;
+    words[CONN_REG_STATE][STATE_GO_BACK_BIT] = view.go_back;
+    words[CONN_REG_STATE][STATE_PROBE_BIT] = view.probe;
+    words[CONN_REG_STATE][STATE_DUP_COUNT_LSB+:DUP_COUNT_W] = view.dup_count;
+    words[CONN_REG_STATE][STATE_RETRIES_LSB+:RETRY_W] = view.retries;
+    words[CONN_REG_STATE][STATE_BACKOFF_LSB+:BACKOFF_W] = view.backoff;
+    words[CONN_REG_SND_UNA] = view.snd_una;
+    words[CONN_REG_SND_NXT] = view.snd_nxt;
+    words[CONN_REG_SND_GNT] = view.snd_gnt;
+    words[CONN_REG_RCV_NXT] = view.rcv_nxt;
+    words[CONN_REG_SND_WND] = view.snd_wnd;
+    words[CONN_REG_TIMER] = '0;
+    words[CONN_REG_TIMER][TIMER_W-1:0] = view.timer_ticks;
+    words[CONN_REG_TIMER][TIMER_RUNNING_BIT] = view.timer_running;
+    words[CONN_REG_RECOVER] = view.recover;
+    return words;
   endfunction
 
   // WRITE CHANNEL
@@ -398,20 +396,19 @@ module prg_oe_csr
   ip_config_t ip_config_written;
   word_t verdict_latency_written;
   word_t retransmit_timeout_written;
-  limits_word_t limits_written;
+  word_t limits_written;
   word_t irq_enable_written;
   word_t irq_clear_written;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [IRQ_BITS-1:0] irq_event;
   logic [IRQ_BITS-1:0] irq_clear;
-  limits_word_t limits_word;
+  word_t limits_word;
 
-  assign limits_word = '{
-          reserved_high: '0,
-          retry_limit: retry_limit_r,
-          reserved_low: '0,
-          backoff_limit: backoff_limit_r
-      };
+  always_comb begin
+    limits_word = '0;
+    limits_word[LIMITS_BACKOFF_LSB+:BACKOFF_W] = backoff_limit_r;
+    limits_word[LIMITS_RETRY_LSB+:RETRY_W] = retry_limit_r;
+  end
 
   always_comb begin
     local_mac_high_written = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
@@ -457,8 +454,8 @@ module prg_oe_csr
         retransmit_timeout_r <= retransmit_timeout_written[TIMER_W-1:0];
       end
       if (write_select.retransmit_limits) begin
-        backoff_limit_r <= limits_written.backoff_limit;
-        retry_limit_r   <= limits_written.retry_limit;
+        backoff_limit_r <= limits_written[LIMITS_BACKOFF_LSB+:BACKOFF_W];
+        retry_limit_r   <= limits_written[LIMITS_RETRY_LSB+:RETRY_W];
       end
       if (write_select.irq_enable) begin
         irq_enable_r <= irq_enable_written[IRQ_BITS-1:0];
@@ -754,33 +751,8 @@ module prg_oe_csr
 
   always_comb begin
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
-      conn_words[conn] = setup_to_words(setup_r[conn], start_r[conn]);
-      conn_words[conn][CONN_REG_STATE] = state_word_t'{
-          reserved_top: '0,
-          backoff: i_conn_view[conn].backoff,
-          retries: i_conn_view[conn].retries,
-          reserved_high: '0,
-          dup_count: i_conn_view[conn].dup_count,
-          probe: i_conn_view[conn].probe,
-          go_back: i_conn_view[conn].go_back,
-          fin_received: i_conn_view[conn].fin_received,
-          pending_ack: i_conn_view[conn].pending_ack,
-          reserved_mid: '0,
-          generation: i_conn_view[conn].generation,
-          reserved_low: 1'b0,
-          state: i_conn_view[conn].state
-      };
-      conn_words[conn][CONN_REG_SND_UNA] = i_conn_view[conn].snd_una;
-      conn_words[conn][CONN_REG_SND_NXT] = i_conn_view[conn].snd_nxt;
-      conn_words[conn][CONN_REG_SND_GNT] = i_conn_view[conn].snd_gnt;
-      conn_words[conn][CONN_REG_RCV_NXT] = i_conn_view[conn].rcv_nxt;
-      conn_words[conn][CONN_REG_SND_WND] = i_conn_view[conn].snd_wnd;
-      conn_words[conn][CONN_REG_TIMER] = timer_word_t'{
-          reserved: '0,
-          running: i_conn_view[conn].timer_running,
-          ticks: i_conn_view[conn].timer_ticks
-      };
-      conn_words[conn][CONN_REG_RECOVER] = i_conn_view[conn].recover;
+      conn_words[conn] =
+          view_to_words(setup_to_words(setup_r[conn], start_r[conn]), i_conn_view[conn]);
     end
 
     selected_words = '0;
