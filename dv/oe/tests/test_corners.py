@@ -261,12 +261,16 @@ async def first_cycle_accesses(env):
     env.verdicts.hold = True
     env.send_message(0, env.random_payload(40), spec=True)
     arp = env.peer.arp_request(0x02_33_44_55_66_77, 0x0A000002, 0x0A000001)
+    # The MAC receive input has no ready, so its frame is held back until the edge that ends reset.
+    env.mac_rx_src.pause = True
     env.receive(arp)
     env.host_frame(arp)
     env.outputs_ready()
     read = cocotb.start_soon(env.read(conn_address(1, ConnReg.STATE)))
     write = cocotb.start_soon(env.write(Reg.COMMAND, command(Opcode.ABORT, 1)))
     await ClockCycles(dut.i_clk, 2)
+    env.mac_rx_src.pause = False
+    await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     await ReadOnly()
     taken = dict(

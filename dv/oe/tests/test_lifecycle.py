@@ -251,7 +251,8 @@ async def abort_in_flight(dut):
     assert change[Counter.MSG_DROP_CONN] == 1, "the message in progress was not dropped"
     assert change[Counter.MSG_ACCEPTED] == 7 and change[Counter.MSG_ACKED] == 1 and change[Counter.MSG_CANCELLED] == 1
     assert change[Counter.VERDICT_PASS] == 3 and change[Counter.VERDICT_CANCEL] == 1
-    assert change[Counter.TX_ABORTED_FRAMES] == len(frames), "TX_ABORTED_FRAMES disagrees with the frames seen"
+    aborted_frames = sum(f[4] for f in tap.frames)
+    assert change[Counter.TX_ABORTED_FRAMES] == aborted_frames, f"TX_ABORTED_FRAMES counted {change[Counter.TX_ABORTED_FRAMES]}, {aborted_frames} seen"
     good = [f for f in tap.of(1, aborted) if not f[4] and f[3].payload_length]
     assert len(good) == 1, f"connection 1 sent {len(good)} good message frames, expected only the ordinary one"
     await conservation(env, held=0, label="after the abort")
@@ -363,7 +364,7 @@ async def reopen_ignores_old_generation(dut):
 
         # A 256-byte message whose frame the MAC holds on the wire, and a speculative one behind it
         first = env.cycle + 30
-        stall.hold(first + 18, first + 200)
+        stall.hold(first + 18, first + 1000)
         await send_messages_at(env, [
             (env.message_frame(0, env.random_payload(256)), first),
             (env.message_frame(0, env.random_payload(64), spec=True), first + 16),
@@ -373,7 +374,7 @@ async def reopen_ignores_old_generation(dut):
         p0.window = 0x1234
         segment = peer.data_segment(p0, 1400)
         segment_beats = -(-len(segment) // 16)
-        aborted = first + 60
+        aborted = first + 140
         opened = aborted + lead + 4
         arrival = cocotb.start_soon(receive_at(env, segment, opened + offset - segment_beats + 1))
         resp, aborted = await command_at(env, Opcode.ABORT, 0, aborted, lead)
@@ -415,6 +416,9 @@ async def reopen_ignores_old_generation(dut):
         env.verdicts.hold = False
         env.send_message(0, env.random_payload(48))
         env.receive(peer.data_segment(peer_conn, 120))
+        await env.wait_for(lambda: model.conns[0].snd_nxt == (conf.snd_start + 48) & MASK32)
+        await ClockCycles(dut.i_clk, 10)
+        env.receive(peer.ack_segment(peer_conn))
         await env.quiesce()
         sent = [f for f in tap.of(0, since) if not f[4] and f[3].payload_length]
         assert sent and sent[0][3].seq == conf.snd_start, f"offset {offset}: first new message not at SND_START"
@@ -426,10 +430,6 @@ async def reopen_ignores_old_generation(dut):
         assert model.conns[0].generation == (generation + 1) & 3
         state, shown, _ = await read_state(env, 0)
         assert state == State.ESTABLISHED and shown == (generation + 1) & 3
-
-        # Acknowledge the new generation before the next round
-        env.receive(peer.ack_segment(peer_conn))
-        await env.quiesce()
         await conservation(env, held=0, label=f"after reopen round {offset}")
     await env.check_registers()
     env.finish()
