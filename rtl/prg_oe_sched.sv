@@ -375,8 +375,9 @@ module prg_oe_sched
         && head_current && head.due && !cancelled && !dropped && fits && !retry_held;
 
     // The connection table clears its probe request at the grant event, and the view shows
-    // it one cycle later.
-    assign probe_ready = live[conn] && !busy && !retx_first && view.probe && !probe_taken_now;
+    // it one cycle later. The registered sequence number trails an OPEN by one cycle.
+    assign probe_ready = live[conn] && !opened && !busy && !retx_first && view.probe
+        && !probe_taken_now;
     assign probe_request[conn] = probe_ready && !message_request[conn];
 
     // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
@@ -577,20 +578,28 @@ module prg_oe_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         conn_load[conn] && retx_request[conn] |-> !retx_taken_now && retx_taken_r == '0);
 
+    // Checks one cycle after a close, an OPEN or a frame end of an earlier generation
+    logic restart_r;
+    logic old_done_r;
+    logic spec_wait_before_r;
+    logic aborted_expected_r;
+
+    always_ff @(posedge i_clk) begin
+      restart_r <= restart;
+      old_done_r <= done_here && i_frame_done.generation != view.generation && !restart
+          && !message_load;
+      spec_wait_before_r <= spec_wait_r;
+      aborted_expected_r <= aborted_r && !discarded_now;
+    end
+
     generation_state_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        restart |=> !spec_wait_r && !part_wait_r && !aborted_r && !room_large_r
+        restart_r |-> !spec_wait_r && !part_wait_r && !aborted_r && !room_large_r
         && room_low_r == '0);
 
-    // A frame end of an earlier generation leaves the new generation's state alone
     old_frame_end_ignored :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        done_here && i_frame_done.generation != view.generation && !restart && !message_load
-        |=> spec_wait_r == $past(
-        spec_wait_r
-    ) && aborted_r == $past(
-        aborted_r && !discarded_now
-    ));
+        old_done_r |-> spec_wait_r == spec_wait_before_r && aborted_r == aborted_expected_r);
 
     no_rollback_when_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rollback_request[conn] |-> live[conn]);

@@ -16,6 +16,7 @@ module prg_oe_txframe_tb
     input  logic                                      i_end_valid,
     input  msg_end_t                                  i_end,
     input  logic            [         2*VERDICTS-1:0] i_verdict_state,
+    input  logic            [        CONNECTIONS-1:0] i_close,
     // SEND BUFFER READ
     output logic                                      o_read_valid,
     output logic            [             CONN_W-1:0] o_read_conn,
@@ -72,6 +73,7 @@ module prg_oe_txframe_tb
       .i_end_valid       (i_end_valid),
       .i_end             (i_end),
       .i_verdict_state   (verdict_state),
+      .i_close           (i_close),
       .o_read_valid      (o_read_valid),
       .o_read_conn       (o_read_conn),
       .o_read_word       (o_read_word),

@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from txframe_model import (
     BEAT_BYTES,
     CONN_SETUP,
+    EVENT_OF_KIND,
     EVENTS,
     FRAME_ACK,
     FRAME_DONE,
@@ -49,6 +50,11 @@ PLANS = {
     "stall_after_waiting": None,     # waiting at T, MAC stalls, then pass
 }
 EXPECT_GOOD = {"pass_early", "pass_at_deadline", "stall_after_pass"}
+
+# When the bench closes a frame's connection: while its grant is held, in the cycle the grant is
+# accepted, between its first beat and its last, in the cycle its last beat is first valid, and in
+# the cycle after that (with the MAC stalling the last beat)
+KILL_PLANS = ["hold", "accept", "mid", "first_offer", "after_offer"]
 
 
 def config_from_env():
@@ -107,6 +113,8 @@ class TxframeBench:
         self.end_noise = 0.3
         self.verdict_noise = 0.2
         self.host_gap = 0.0
+        self.close_noise = 0.0
+        self.close_log = {}
         self.in_reset = False
         self.valid_log = {}
         self.next_offset = [rng.randrange(self.region) for _ in range(self.connections)]
@@ -133,6 +141,7 @@ class TxframeBench:
         self.reserved = set()
         self.verdict_actions = {}
         self.forced_stall_until = -1
+        self.close_actions = {}
         self.prev = None
         self.load_log = {}
         self.last_offer = None        # (cycle of the last beat's first offer, transferred then)
@@ -155,6 +164,7 @@ class TxframeBench:
         dut.i_host_tx_tkeep.value = 0
         dut.i_host_tx_tlast.value = 0
         dut.i_mac_tx_tready.value = 0
+        dut.i_close.value = 0
 
     def drive_static(self):
         dut = self.dut
@@ -193,6 +203,7 @@ class TxframeBench:
             dut.i_host_tx_tvalid.value = self.rng.getrandbits(1)
             dut.i_mac_tx_tready.value = self.rng.getrandbits(1)
             dut.i_end_valid.value = self.rng.getrandbits(1)
+            dut.i_close.value = self.rng.getrandbits(self.connections)
             await ReadOnly()
             self.expect(not dut.o_mac_tx_tvalid.value, "o_mac_tx_tvalid high in reset")
             self.expect(not dut.o_host_tx_tready.value, "o_host_tx_tready high in reset")
@@ -216,10 +227,11 @@ class TxframeBench:
         frame.payload = bytes(rng.getrandbits(8) for _ in range(length))
         if kind == FRAME_RETRANSMIT:
             frame.spec, frame.complete = 0, 1
+            frame.retx_noise = (rng.getrandbits(1), rng.getrandbits(1))
         else:
             frame.spec = spec if spec is not None else int(rng.random() < 0.5)
             frame.complete = complete if complete is not None else int(rng.random() < 0.5)
-        if rng.random() < drop:
+        if kind != FRAME_RETRANSMIT and rng.random() < drop:
             if frame.complete:
                 frame.dropped = 1
             else:
@@ -257,10 +269,13 @@ class TxframeBench:
     def new_host_grant(self):
         rng = self.rng
         self.serial += 1
-        return self.unused_fields(Frame(kind=FRAME_HOST, conn=rng.randrange(self.connections), serial=self.serial,
-                                        seq=rng.getrandbits(32), ack=rng.getrandbits(32),
-                                        generation=rng.getrandbits(2), desc=rng.getrandbits(6),
-                                        vidx=rng.randrange(VERDICTS)))
+        frame = self.unused_fields(Frame(kind=FRAME_HOST, conn=rng.randrange(self.connections), serial=self.serial,
+                                         seq=rng.getrandbits(32), ack=rng.getrandbits(32),
+                                         generation=rng.getrandbits(2), desc=rng.getrandbits(6),
+                                         vidx=rng.randrange(VERDICTS)))
+        # A host frame is never killed, whatever the grant's killed bit says
+        frame.grant_killed = int(rng.random() < 0.1)
+        return frame
 
     def unused_fields(self, frame):
         """Random speculative, complete, dropped and sum fields, which a frame without payload ignores."""
@@ -298,13 +313,19 @@ class TxframeBench:
             raise AssertionError(f"watchdog: {self.max_cycles} cycles exceeded")
         cycle = self.cycle
 
-        # Verdict table: planned changes, the plan of a last beat first valid now, noise elsewhere
-        for index, state in self.verdict_actions.pop(cycle, []):
-            self.verdict[index] = state
+        # Grant, then the connection closes of this cycle, which the first offer of a last beat may see
+        grant_ready = bool(dut.o_grant_ready.value)
+        self.drive_grant(cycle)
         mac_valid = bool(dut.o_mac_tx_tvalid.value)
         mac_last = bool(dut.o_mac_tx_tlast.value)
         continued = self.prev is not None and self.prev["valid"] and self.prev["last"] and not self.prev["ready"]
-        if mac_valid and mac_last and not continued:
+        offer = mac_valid and mac_last and not continued
+        self.drive_close(cycle, grant_ready, mac_valid and not mac_last, offer)
+
+        # Verdict table: planned changes, the plan of a last beat first valid now, noise elsewhere
+        for index, state in self.verdict_actions.pop(cycle, []):
+            self.verdict[index] = state
+        if offer:
             self.first_offer(cycle)
         for index in range(VERDICTS):
             if index not in self.reserved and self.rng.random() < self.verdict_noise:
@@ -321,7 +342,6 @@ class TxframeBench:
             ready = int(self.rng.random() < self.tready_probability)
         dut.i_mac_tx_tready.value = ready
 
-        self.drive_grant(cycle)
         self.drive_end(cycle)
         dut.i_read_data.value = self.read_data.pop(cycle, self.rng.getrandbits(128))
         self.drive_host(cycle)
@@ -348,11 +368,16 @@ class TxframeBench:
                 after = VERDICT_PASS if plan == "stall_after_waiting" else self.rng.choice(
                     [VERDICT_CANCEL, VERDICT_WAITING, VERDICT_FREE])
                 self.verdict_actions.setdefault(cycle + 1, []).append((index, after))
+        if frame.kill_plan == "after_offer":
+            self.close_actions.setdefault(cycle + 1, []).append(frame.conn)
+        if frame.kill_plan in ("first_offer", "after_offer") and self.rng.random() < 0.7:
+            self.forced_stall_until = max(self.forced_stall_until, cycle + self.rng.randint(1, 4))
+        frame.killed = frame.kill_window_closed(self.close_log, cycle)
         verdict_bad = frame.message and frame.spec and self.verdict[frame.vidx] != VERDICT_PASS
-        frame.mark = int(bool(frame.any_drop() or verdict_bad))
-        frame.late = int(frame.message and frame.spec and not frame.any_drop()
+        frame.mark = int(bool(frame.killed or frame.any_drop() or verdict_bad))
+        frame.late = int(frame.message and frame.spec and not frame.any_drop() and not frame.killed
                          and self.verdict[frame.vidx] == VERDICT_WAITING)
-        if frame.message and frame.spec and not frame.any_drop():
+        if frame.message and frame.spec and not frame.any_drop() and not frame.killed:
             self.expect(frame.mark == (plan not in EXPECT_GOOD), f"{frame}: plan and mark disagree")
 
     def drive_grant(self, cycle):
@@ -370,6 +395,8 @@ class TxframeBench:
                     self.queue.popleft()
                     self.present(frame, cycle)
         if self.presented is not None:
+            if self.presented.kill_pending:
+                self.presented.grant_killed = 1
             dut.i_grant_valid.value = 1
             dut.i_grant.value = self.presented.grant_word()
         else:
@@ -403,6 +430,35 @@ class TxframeBench:
             initial = PLANS[frame.verdict_plan]
             self.verdict[frame.vidx] = VERDICT_WAITING if initial is None else initial
         self.presented = frame
+
+    def drive_close(self, cycle, grant_ready, mid_frame, offer):
+        """Closes of connections, planned for a frame or as noise on any connection. A close while a grant is
+        held sets its killed bit from the next cycle, as the scheduler does."""
+        rng = self.rng
+        closing = set(self.close_actions.pop(cycle, []))
+        frame = self.presented
+        if frame is not None and frame.kill_plan in ("hold", "accept") and not frame.kill_triggered:
+            if (frame.kill_plan == "hold") != grant_ready and rng.random() < 0.6:
+                closing.add(frame.conn)
+                frame.kill_triggered = 1
+        frame = self.out_frame
+        if frame is not None and frame.kill_plan == "mid" and mid_frame and not frame.kill_triggered:
+            if rng.random() < 0.4:
+                closing.add(frame.conn)
+                frame.kill_triggered = 1
+        frame = self.in_flight[0] if self.in_flight else None
+        if offer and frame is not None and frame.kill_plan in ("first_offer", "after_offer"):
+            frame.kill_triggered = 1
+            if frame.kill_plan == "first_offer":
+                closing.add(frame.conn)
+        if self.close_noise and rng.random() < self.close_noise:
+            closing.add(rng.randrange(self.connections))
+        vector = sum(1 << conn for conn in closing)
+        self.close_log[cycle] = vector
+        self.dut.i_close.value = vector
+        held = self.presented
+        if held is not None and not grant_ready and held.connection_frame and (vector >> held.conn) & 1:
+            held.kill_pending = 1
 
     def drive_end(self, cycle):
         dut = self.dut
@@ -559,10 +615,21 @@ class TxframeBench:
                             f"{len(expected)})")
             if frame.kind != FRAME_HOST:
                 self.expect(checksums_valid(data), f"{frame}: IP or TCP checksum does not verify")
-        expected_mark = frame.mark if frame.message else 0
+        expected_mark = frame.mark if frame.message else frame.killed
         self.expect(int(mark) == expected_mark, f"{frame}: abort mark {int(mark)}, expected {expected_mark}")
         kind = KIND_NAMES[frame.kind]
         self.stats[f"{kind} frames"] += 1
+        if frame.killed:
+            self.stats["killed frames"] += 1
+            self.stats[f"killed {kind} frames"] += 1
+            if frame.message and frame.spec and not frame.any_drop():
+                self.stats["killed speculative frames"] += 1
+            if self.prev is not None and self.prev["valid"] and self.prev["last"] and not self.prev["ready"]:
+                self.stats["killed with the last beat stalled"] += 1
+        if frame.kill_triggered:
+            self.stats[f"kill plan {frame.kill_plan} {'killed' if frame.killed else 'sent good'}"] += 1
+        if frame.kind == FRAME_HOST and frame.grant_killed:
+            self.stats["host grant with killed bit"] += 1
         if frame.message:
             self.lengths.add(frame.length)
             if frame.spec:
@@ -585,14 +652,16 @@ class TxframeBench:
         _, frame, mark = due
         self.done_due = None
         report = FRAME_DONE.unpack(int(dut.o_frame_done.value))
+        # Only a new message can be speculative
+        spec = frame.spec if frame.kind == FRAME_MESSAGE else 0
         expected = dict(kind=frame.kind, conn=frame.conn, length=frame.frame_length, good=int(not mark),
-                        late=frame.late, spec=frame.spec, dropped=int(frame.any_drop()), vidx=frame.vidx, desc=frame.desc,
+                        late=frame.late, spec=spec, dropped=int(frame.any_drop()), vidx=frame.vidx, desc=frame.desc,
                         ack=frame.ack, generation=frame.generation)
         for name, value in expected.items():
             self.expect(report[name] == value, f"{frame}: frame done {name} {report[name]}, expected {value}")
-        expected_events = dict(message_frame=int(frame.message),
-                               ack_frame=int(frame.kind in (FRAME_ACK, FRAME_PROBE)),
-                               host_frame=int(frame.kind == FRAME_HOST), aborted_frame=int(bool(mark)))
+        expected_events = {name: 0 for name in EVENT_OF_KIND.values()}
+        expected_events[EVENT_OF_KIND[frame.kind]] = 1
+        expected_events["aborted_frame"] = int(bool(mark))
         self.expect(events == expected_events, f"{frame}: events {events}, expected {expected_events}")
         if frame.message and frame.spec:
             self.reserved.discard(frame.vidx)
@@ -604,6 +673,7 @@ class TxframeBench:
             return
         frame = self.presented
         frame.accepted = cycle
+        frame.killed_at_accept = int(frame.connection_frame and frame.grant_killed)
         self.presented = None
         self.in_flight.append(frame)
         if frame.message and not frame.complete:
@@ -893,13 +963,92 @@ async def reset_mid_traffic(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def retransmit_probe(dut):
+    """Retransmission frames of many lengths built from the send buffer with the grant's sum, whatever its
+    speculative and complete bits say, and window probes with the grant's sequence number, mixed with
+    message and pure ACK frames under MAC stalls."""
+    bench = await new_bench(dut, "retransmit_probe")
+    rng = bench.rng
+    for ready in (1.0, 0.5):
+        bench.tready_probability = ready
+        frames = []
+        for length in rng.sample(range(1, 257), 64) + [1, 10, 11, 16, 26, 27, 256]:
+            frames.append(bench.new_message(kind=FRAME_RETRANSMIT, length=length))
+            choice = rng.random()
+            if choice < 0.3:
+                frames.append(bench.new_ack(FRAME_PROBE))
+            elif choice < 0.5:
+                frames.append(bench.new_message(spec=rng.getrandbits(1), drop=0.0))
+            elif choice < 0.6:
+                frames.append(bench.new_ack(FRAME_ACK))
+        bench.use(frames)
+        await bench.run()
+    bench.require("retransmit frames", "probe frames", "message frames", "ack frames", "stall cycles",
+                  "frames back to back")
+    bench.finish()
+
+
+@cocotb.test()
+async def kills(dut):
+    """Connection frames of every kind whose connection closes while the grant is held, in the cycle of its
+    acceptance, in mid-frame, in the cycle the last beat is first valid, and one cycle after that, with
+    MAC stalls: killed frames are sent whole with the abort mark, reported not good and not late, and host
+    frames are never killed. Then random closes on every connection under random traffic."""
+    bench = await new_bench(dut, "kills")
+    rng = bench.rng
+
+    def target():
+        kind = rng.choice(["message", "spec", "retransmit", "ack", "probe", "host"])
+        if kind == "message":
+            return bench.new_message(spec=0, drop=0.0)
+        if kind == "spec":
+            return bench.new_message(spec=1, plan=rng.choice(["pass_early", "pass_at_deadline", "waiting",
+                                                              "pass_late"]), drop=0.0)
+        if kind == "retransmit":
+            return bench.new_message(kind=FRAME_RETRANSMIT)
+        if kind == "host":
+            bench.host_frames.append(bench.host_frame(rng.randint(1, 8)))
+            return bench.new_host_grant()
+        return bench.new_ack(FRAME_ACK if kind == "ack" else FRAME_PROBE)
+
+    for ready, long_stall in ((1.0, 0.0), (0.6, 0.0), (0.85, 0.03)):
+        bench.tready_probability = ready
+        bench.long_stall = long_stall
+        frames = []
+        for plan in KILL_PLANS * 10:
+            if plan == "hold":
+                # Two long frames ahead fill both slots, so the third grant waits
+                frames += [bench.new_message(length=256, spec=0, drop=0.0) for _ in range(2)]
+            frame = target()
+            frame.kill_plan = plan
+            frames.append(frame)
+            if rng.random() < 0.5:
+                frames.append(bench.new_message(drop=0.0))
+        bench.use(frames)
+        await bench.run()
+
+    bench.tready_probability = 0.8
+    bench.long_stall = 0.01
+    bench.close_noise = 0.04
+    bench.use_random(400)
+    await bench.run()
+    bench.require(*[f"kill plan {plan} killed" for plan in ("hold", "accept", "mid", "first_offer")],
+                  "kill plan after_offer sent good", "killed message frames", "killed retransmit frames",
+                  "killed ack frames", "killed probe frames", "killed speculative frames",
+                  "killed with the last beat stalled", "host grant with killed bit", "host frames")
+    assert not any(name.startswith("killed host") for name in bench.stats), "a host frame was killed"
+    bench.finish()
+
+
 # RUNNER
 CONFIGS = {
     "small": dict(CONNECTIONS=4, SEND_BUFFER=2048),
     "default": dict(CONNECTIONS=8, SEND_BUFFER=4096),
     "large": dict(CONNECTIONS=32, SEND_BUFFER=16384),
 }
-TESTS = ["every_length", "back_to_back", "backpressure", "abort_mark", "host_frames", "reset_mid_traffic"]
+TESTS = ["every_length", "back_to_back", "backpressure", "abort_mark", "host_frames", "reset_mid_traffic",
+         "retransmit_probe", "kills"]
 
 
 def main():

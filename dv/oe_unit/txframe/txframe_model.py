@@ -57,6 +57,7 @@ GRANT = Layout(
     ("seq", 32),
     ("ack", 32),
     ("generation", 2),
+    ("killed", 1),
 )
 MSG_END = Layout(("conn", 5), ("ok", 1), ("sum", 16))
 FRAME_DONE = Layout(
@@ -79,7 +80,9 @@ CONN_SETUP = Layout(
     ("remote_port", 16),
     ("rcv_window", 16),
 )
-EVENTS = Layout(("message_frame", 1), ("ack_frame", 1), ("host_frame", 1), ("aborted_frame", 1))
+EVENTS = Layout(("message_frame", 1), ("ack_frame", 1), ("host_frame", 1), ("aborted_frame", 1),
+                ("retransmit_frame", 1), ("probe_frame", 1))
+EVENT_OF_KIND = {0: "message_frame", 1: "ack_frame", 2: "host_frame", 3: "retransmit_frame", 4: "probe_frame"}
 
 
 # CHECKSUMS (RFC 1071)
@@ -196,6 +199,13 @@ class Frame:
     noise_sum: int = 0           # sum field of a grant that carries no payload, to be ignored
     verdict_plan: str = "none"
     host_beats: list = field(default_factory=list)   # (data, keep) of a host frame
+    retx_noise: tuple = (0, 1)   # speculative and complete bits of a retransmission grant, to be ignored
+    kill_plan: str = "none"      # when the bench closes the frame's connection
+    kill_triggered: int = 0
+    grant_killed: int = 0        # killed bit of the grant as presented now
+    kill_pending: int = 0        # close seen while the grant was held, killed from the next cycle
+    killed_at_accept: int = 0
+    killed: int = 0
     serial: int = 0
     presented: int = -1
     accepted: int = -1
@@ -219,7 +229,23 @@ class Frame:
         values["length"] = self.length
         values["sum"] = (self.sum() if self.complete else 0) if self.message else self.noise_sum
         values["dropped"] = self.dropped if self.complete else 0
+        if self.kind == FRAME_RETRANSMIT:
+            values["spec"], values["complete"] = self.retx_noise
+        values["killed"] = self.grant_killed
         return GRANT.pack(values)
+
+    @property
+    def connection_frame(self):
+        return self.kind != FRAME_HOST
+
+    def kill_window_closed(self, close_log, first_offer):
+        """A connection frame is killed by the grant's killed bit at its acceptance, or by a close of its
+        connection in any cycle from its acceptance to the first offer of its last beat."""
+        if not self.connection_frame:
+            return 0
+        if self.killed_at_accept:
+            return 1
+        return int(any((close_log.get(cycle, 0) >> self.conn) & 1 for cycle in range(self.accepted, first_offer + 1)))
 
     def any_drop(self):
         return self.message and (self.dropped or not self.end_ok)
@@ -236,6 +262,8 @@ class Frame:
 
     def __str__(self):
         text = f"#{self.serial} {KIND_NAMES[self.kind]} conn {self.conn}"
+        if self.kill_plan != "none" or self.killed:
+            text += f" kill {self.kill_plan} killed {self.killed}"
         if self.message:
             text += f" len {self.length} spec {self.spec} vidx {self.vidx} plan {self.verdict_plan}"
             text += f" complete {self.complete} dropped {self.dropped} end_ok {self.end_ok}"
