@@ -1,92 +1,185 @@
-// Connection table: sequence fields, acknowledgement and window processing, receive decisions.
+// Connection table: states, sequence fields, acknowledgement, receive rules and retransmission timers.
 module prg_oe_conn
   import prg_oe_pkg::*;
 #(
     parameter int unsigned CONNECTIONS = 8
 ) (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    // OPEN
-    input  logic         i_open_valid,
-    input  open_t        i_open,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // COMMANDS AND SETTINGS
+    input  logic                            i_command_valid,
+    input  conn_command_t                   i_command,
+    input  timer_config_t                   i_timer_config,
+    input  logic          [     TIME_W-1:0] i_time,
+    input  conn_setup_t                     i_conn_setup       [CONNECTIONS],
+    input  logic          [CONNECTIONS-1:0] i_txbuf_empty,
+    input  msg_head_t                       i_head             [CONNECTIONS],
     // TRANSMIT EVENTS
-    input  logic         i_grant_event_valid,
-    input  grant_event_t i_grant_event,
-    input  logic         i_rollback_valid,
-    input  rollback_t    i_rollback,
-    input  logic         i_frame_done_valid,
-    input  frame_done_t  i_frame_done,
+    input  logic                            i_grant_event_valid,
+    input  grant_event_t                    i_grant_event,
+    input  logic                            i_rollback_valid,
+    input  rollback_t                       i_rollback,
+    input  logic                            i_frame_done_valid,
+    input  frame_done_t                     i_frame_done,
     // SEGMENT SUMMARIES
-    input  logic         i_summary_valid,
-    input  seg_summary_t i_summary,
+    input  logic                            i_summary_valid,
+    input  seg_summary_t                    i_summary,
     // STATE AND RESULTS
-    output conn_view_t   o_conn_view        [CONNECTIONS],
-    output logic         o_release_valid,
-    output ack_release_t o_release,
-    output logic         o_decision_valid,
-    output rx_decision_t o_decision,
-    output conn_events_t o_events
+    output conn_view_t                      o_conn_view        [CONNECTIONS],
+    output logic          [CONNECTIONS-1:0] o_retransmit_start,
+    output logic          [CONNECTIONS-1:0] o_retransmit_single,
+    output logic          [CONNECTIONS-1:0] o_close,
+    output close_reason_e                   o_close_reason     [CONNECTIONS],
+    output logic                            o_release_valid,
+    output ack_release_t                    o_release,
+    output logic                            o_decision_valid,
+    output rx_decision_t                    o_decision,
+    output conn_events_t                    o_events
 );
 
   localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
   localparam int unsigned DELTA_W = LENGTH_W + 2;  // signed sum of one grant and two returns
+  localparam int unsigned BACKOFFS = 1 << BACKOFF_W;
 
   typedef logic signed [SEQ_W-1:0] seq_diff_t;
-
-  // TABLE
-  conn_state_e                    state_r     [CONNECTIONS];
-  logic        [GENERATION_W-1:0] generation_r[CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_una_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_gnt_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_nxt_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] rcv_nxt_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wnd_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl1_r   [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl2_r   [CONNECTIONS];
-  logic        [     SCALE_W-1:0] scale_r     [CONNECTIONS];
-  logic                           pending_r   [CONNECTIONS];
-
   typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
-  logic advance;  // ACK of the segment in its second cycle advances snd_una
-  logic window_update;
+  // TABLE
+  conn_state_e                    state_r       [CONNECTIONS];
+  logic        [GENERATION_W-1:0] generation_r  [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_una_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_gnt_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_nxt_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] rcv_nxt_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wnd_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl1_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl2_r     [CONNECTIONS];
+  logic        [       SEQ_W-1:0] recover_r     [CONNECTIONS];
+  logic        [     SCALE_W-1:0] scale_r       [CONNECTIONS];
+  logic                           pending_r     [CONNECTIONS];
+  logic                           fin_r         [CONNECTIONS];
+  logic                           go_back_r     [CONNECTIONS];
+  logic                           probe_r       [CONNECTIONS];
+  logic        [ DUP_COUNT_W-1:0] dup_count_r   [CONNECTIONS];
+  logic        [     RETRY_W-1:0] retries_r     [CONNECTIONS];
+  logic        [   BACKOFF_W-1:0] backoff_r     [CONNECTIONS];
+  logic                           running_r     [CONNECTIONS];
+  logic        [     TIMER_W-1:0] ticks_r       [CONNECTIONS];
+  logic                           probe_wanted_r[CONNECTIONS];
+
+  conn_mask_t                     live;
+
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_live
+    assign live[conn] = state_r[conn] == CONN_ESTABLISHED || state_r[conn] == CONN_DRAINING;
+  end
+
+  // COMMAND DECODE
+  conn_mask_t command_select;
+  conn_mask_t open_command;
+  conn_mask_t drain_command;
+  conn_mask_t abort_command;
+
+  assign command_select = i_command_valid ? CONNECTIONS'(1) << CONN_BITS'(i_command.conn) : '0;
+  assign open_command   = i_command.kind == CONN_COMMAND_OPEN ? command_select : '0;
+  assign drain_command  = i_command.kind == CONN_COMMAND_DRAIN ? command_select : '0;
+  assign abort_command  = i_command.kind == CONN_COMMAND_ABORT ? command_select : '0;
+
+  // TIMEOUTS BY BACKOFF
+  // The timeout of every backoff step is kept in flops, so a timer load is one multiplexer
+  // from them. A new setting reaches the timers one cycle after it is written.
+  logic [TIMER_W-1:0] timeout_r[BACKOFFS];
+
+  for (genvar step = 0; step < BACKOFFS; step++) begin : g_timeout
+    logic [TIMER_W+BACKOFFS-2:0] shifted;
+
+    always_comb begin
+      shifted = (TIMER_W + BACKOFFS - 1)'(i_timer_config.timeout) << step;
+      if (i_timer_config.timeout == '0) begin
+        shifted = (TIMER_W + BACKOFFS - 1)'(1) << step;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        timeout_r[step] <= '1;
+      end else begin
+        timeout_r[step] <= shifted[TIMER_W+BACKOFFS-2:TIMER_W] != '0 ? '1 : shifted[TIMER_W-1:0];
+      end
+    end
+  end
 
   // SEGMENT, FIRST CYCLE
-  // The delivery decision needs rcv_nxt and snd_nxt only, so just those two are selected in
-  // the summary cycle, through a one-hot AND-OR from the decoded connection. Every rule reads
-  // the fields as they stood in the summary cycle.
+  // Every rule of the segment is decided here from the fields as they stand in the summary
+  // cycle, through one-hot AND-OR selects. Only segments write snd_una, snd_wnd, SND.WL1,
+  // SND.WL2, rcv_nxt and FIN received, and a summary comes at most every other cycle, so
+  // those fields do not change before the writes of the next cycle.
   conn_mask_t segment_select;
   logic [SEQ_W-1:0] rcv;
   logic [SEQ_W-1:0] nxt;
-  logic segment_established;
+  logic [SEQ_W-1:0] una;
+  logic [SEQ_W-1:0] wnd;
+  logic [SEQ_W-1:0] wl1;
+  logic [SEQ_W-1:0] wl2;
+  logic [SCALE_W-1:0] scale;
+  logic [WINDOW_W-1:0] rst_window;
+  logic segment_live;
+  logic segment_fin_seen;
 
   assign segment_select = CONNECTIONS'(1) << CONN_BITS'(i_summary.conn);
 
   always_comb begin
     rcv = '0;
     nxt = '0;
-    segment_established = 1'b0;
+    una = '0;
+    wnd = '0;
+    wl1 = '0;
+    wl2 = '0;
+    scale = '0;
+    rst_window = '0;
+    segment_live = 1'b0;
+    segment_fin_seen = 1'b0;
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       rcv |= segment_select[conn] ? rcv_nxt_r[conn] : '0;
       nxt |= segment_select[conn] ? snd_nxt_r[conn] : '0;
-      segment_established |= segment_select[conn] && state_r[conn] == CONN_ESTABLISHED;
+      una |= segment_select[conn] ? snd_una_r[conn] : '0;
+      wnd |= segment_select[conn] ? snd_wnd_r[conn] : '0;
+      wl1 |= segment_select[conn] ? snd_wl1_r[conn] : '0;
+      wl2 |= segment_select[conn] ? snd_wl2_r[conn] : '0;
+      scale |= segment_select[conn] ? scale_r[conn] : '0;
+      rst_window |= segment_select[conn] ? i_conn_setup[conn].rcv_window : '0;
+      segment_live |= segment_select[conn] && live[conn] && !abort_command[conn];
+      segment_fin_seen |= segment_select[conn] && fin_r[conn];
     end
   end
 
   seq_diff_t ack_past_nxt;
+  seq_diff_t ack_past_una;
+  seq_diff_t seq_past_wl1;
+  seq_diff_t ack_past_wl2;
   seq_diff_t seq_past_rcv;
   seq_diff_t end_past_rcv;
+  logic [SEQ_W-1:0] segment_end;
+  logic [SEQ_W-1:0] window_scaled;
   logic [PAYLOAD_LENGTH_W-1:0] skip_bytes;
 
   always_comb begin
-    ack_past_nxt = i_summary.ack - nxt;
-    seq_past_rcv = i_summary.seq - rcv;
-    end_past_rcv = i_summary.seq + SEQ_W'(i_summary.payload_length) - rcv;
-    skip_bytes   = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
+    ack_past_nxt  = i_summary.ack - nxt;
+    ack_past_una  = i_summary.ack - una;
+    seq_past_wl1  = i_summary.seq - wl1;
+    ack_past_wl2  = i_summary.ack - wl2;
+    seq_past_rcv  = i_summary.seq - rcv;
+    segment_end   = i_summary.seq + SEQ_W'(i_summary.payload_length);
+    end_past_rcv  = segment_end - rcv;
+    window_scaled = SEQ_W'(i_summary.window) << scale;
+    skip_bytes    = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
   end
 
-  logic segment_good;
+  logic segment_ok;
   logic has_ack;
+  logic has_fin;
+  logic has_rst;
+  logic has_syn;
+  logic segment_normal;
   logic ack_above;
   logic data_step;
   logic has_data;
@@ -98,24 +191,52 @@ module prg_oe_conn
   logic trimmed;
   logic old_segment;
   logic out_of_order;
+  logic fin_in_order;
+  logic advance;
+  logic window_update;
+  logic dup_ack;
+  logic peer_reset;
+  logic challenge;
   logic set_pending;
 
-  assign segment_good = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok
-      && !i_summary.flags[TCP_SYN] && !i_summary.flags[TCP_RST] && segment_established;
+  assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && segment_live;
   assign has_ack = i_summary.flags[TCP_ACK];
+  assign has_fin = i_summary.flags[TCP_FIN];
+  assign has_rst = i_summary.flags[TCP_RST];
+  assign has_syn = i_summary.flags[TCP_SYN];
+  assign segment_normal = segment_ok && !has_rst && !has_syn;
   assign ack_above = has_ack && ack_past_nxt > 0;
 
-  assign data_step = segment_good && !ack_above;
+  // ACK and window
+  assign data_step = segment_normal && !ack_above;
+  assign advance = data_step && has_ack && ack_past_una > 0;
+  assign window_update = data_step && has_ack && ack_past_una >= 0
+      && (ack_past_una > 0 || seq_past_wl1 > 0 || (i_summary.seq == wl1 && ack_past_wl2 >= 0));
+  assign dup_ack = data_step && has_ack && !has_fin && !has_data && i_summary.ack == una
+      && window_scaled == wnd && una != nxt;
+
+  // Data and FIN
   assign has_data = i_summary.payload_length != '0;
   assign room_drop = has_data && !i_summary.stored;
   assign in_order = i_summary.seq == rcv;
   assign starts_before = seq_past_rcv < 0;
   assign ends_after = end_past_rcv > 0;
-  assign deliver = data_step && has_data && !room_drop && (in_order || (starts_before && ends_after));
+  assign deliver = data_step && has_data && !room_drop && !segment_fin_seen
+      && (in_order || (starts_before && ends_after));
   assign trimmed = deliver && !in_order;
   assign old_segment = data_step && has_data && !room_drop && starts_before && !ends_after;
   assign out_of_order = data_step && has_data && !room_drop && !in_order && !starts_before;
-  assign set_pending = segment_good && (ack_above || has_data || !in_order);
+  assign fin_in_order = data_step && has_fin && !segment_fin_seen
+      && (deliver || (!has_data && in_order));
+
+  // RST and SYN
+  assign peer_reset = segment_ok && has_rst && in_order;
+  assign challenge = segment_ok && ((has_rst && !in_order && $unsigned(
+      seq_past_rcv
+  ) < SEQ_W'(rst_window)) || (has_syn && !has_rst));
+
+  assign set_pending = (data_step && (has_data || !in_order || fin_in_order))
+      || (segment_normal && ack_above) || challenge;
 
   // DECISION AND DATA EVENTS
   logic decision_valid_r;
@@ -125,14 +246,8 @@ module prg_oe_conn
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decision_valid_r <= 1'b0;
-      events_r         <= '0;
     end else begin
-      decision_valid_r      <= i_summary_valid && i_summary.stored;
-      events_r.delivered    <= deliver;
-      events_r.trimmed      <= trimmed;
-      events_r.out_of_order <= out_of_order;
-      events_r.old_segment  <= old_segment;
-      events_r.acked        <= advance;
+      decision_valid_r <= i_summary_valid && i_summary.stored;
     end
   end
 
@@ -150,81 +265,80 @@ module prg_oe_conn
   assign o_events         = events_r;
 
   // SEGMENT, SECOND CYCLE
-  // The ACK and window step and every table write of the segment happen in the next cycle,
-  // from registered copies. A summary comes at most every other cycle, so the next one reads
-  // the written fields, and no other event writes snd_una, snd_wnd, SND.WL1, SND.WL2 or
-  // rcv_nxt.
-  logic late_valid_r;  // good segment, effects this cycle
+  // The table writes of the segment happen in the next cycle from registered results. They
+  // are dropped when the connection closed in between or an ABORT of it comes now.
+  logic late_valid_r;
   conn_mask_t late_select_r;
-  logic late_ack_r;  // ACK set and not above snd_nxt
+  logic late_advance_r;
+  logic late_window_r;
+  logic late_dup_r;
   logic late_deliver_r;
+  logic late_fin_r;
+  logic late_reset_r;
+  logic late_challenge_r;
   logic late_pending_r;
   logic [SEQ_W-1:0] late_seq_r;
   logic [SEQ_W-1:0] late_ack_number_r;
-  logic [WINDOW_W-1:0] late_window_r;
-  logic [PAYLOAD_LENGTH_W-1:0] late_length_r;
+  logic [SEQ_W-1:0] late_window_scaled_r;
+  logic [SEQ_W-1:0] late_end_r;
+  logic [ACKED_W-1:0] late_acked_r;
   logic [CONN_W-1:0] late_conn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_valid_r <= 1'b0;
     end else begin
-      late_valid_r <= segment_good;
+      late_valid_r <= segment_ok;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (segment_good) begin
-      late_select_r     <= segment_select;
-      late_ack_r        <= has_ack && !ack_above;
-      late_deliver_r    <= deliver;
-      late_pending_r    <= set_pending;
-      late_seq_r        <= i_summary.seq;
-      late_ack_number_r <= i_summary.ack;
-      late_window_r     <= i_summary.window;
-      late_length_r     <= i_summary.payload_length;
-      late_conn_r       <= i_summary.conn;
+    if (segment_ok) begin
+      late_select_r        <= segment_select;
+      late_advance_r       <= advance;
+      late_window_r        <= window_update;
+      late_dup_r           <= dup_ack;
+      late_deliver_r       <= deliver;
+      late_fin_r           <= fin_in_order;
+      late_reset_r         <= peer_reset;
+      late_challenge_r     <= challenge;
+      late_pending_r       <= set_pending;
+      late_seq_r           <= i_summary.seq;
+      late_ack_number_r    <= i_summary.ack;
+      late_window_scaled_r <= window_scaled;
+      late_end_r           <= segment_end;
+      late_acked_r         <= ACKED_W'(ack_past_una);
+      late_conn_r          <= i_summary.conn;
     end
   end
 
-  logic [  SEQ_W-1:0] una;
-  logic [  SEQ_W-1:0] wl1;
-  logic [  SEQ_W-1:0] wl2;
-  logic [SCALE_W-1:0] scale;
+  conn_mask_t late_here;
+  logic late_applied;
+  logic [SEQ_W-1:0] late_nxt;
+  logic [SEQ_W-1:0] late_recover;
+  logic [SEQ_W-1:0] late_rcv;
+  logic late_outstanding;
+  logic recovered;
 
+  assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
+  assign late_applied = late_here != '0;
+  assign late_rcv = late_end_r + SEQ_W'(late_fin_r);
+
+  // snd_nxt and the recover point can change between the two cycles, so they are read now
   always_comb begin
-    una   = '0;
-    wl1   = '0;
-    wl2   = '0;
-    scale = '0;
+    late_nxt = '0;
+    late_recover = '0;
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
-      una |= late_select_r[conn] ? snd_una_r[conn] : '0;
-      wl1 |= late_select_r[conn] ? snd_wl1_r[conn] : '0;
-      wl2 |= late_select_r[conn] ? snd_wl2_r[conn] : '0;
-      scale |= late_select_r[conn] ? scale_r[conn] : '0;
+      late_nxt |= late_select_r[conn] ? snd_nxt_r[conn] : '0;
+      late_recover |= late_select_r[conn] ? recover_r[conn] : '0;
     end
   end
 
-  seq_diff_t ack_past_una;
-  seq_diff_t seq_past_wl1;
-  seq_diff_t ack_past_wl2;
-  logic [SEQ_W-1:0] segment_end;
-  logic [SEQ_W-1:0] window_scaled;
+  seq_diff_t ack_past_recover;
 
-  always_comb begin
-    ack_past_una  = late_ack_number_r - una;
-    seq_past_wl1  = late_seq_r - wl1;
-    ack_past_wl2  = late_ack_number_r - wl2;
-    segment_end   = late_seq_r + SEQ_W'(late_length_r);
-    window_scaled = SEQ_W'(late_window_r) << scale;
-  end
-
-  // The window is also taken from every ACK that advances snd_una. With SND.WL1 and SND.WL2
-  // alone, a retransmitted older segment that acknowledges new bytes would leave a stale
-  // window, and a grant could pass the peer's right edge.
-  assign advance = late_valid_r && late_ack_r && ack_past_una > 0;
-  assign window_update = late_valid_r && late_ack_r && ack_past_una >= 0
-      && (ack_past_una > 0 || seq_past_wl1 > 0 || (late_seq_r == wl1 && ack_past_wl2 >= 0));
+  assign ack_past_recover = late_ack_number_r - late_recover;
+  assign recovered = ack_past_recover >= 0;
+  assign late_outstanding = late_ack_number_r != late_nxt;
 
   // RELEASE
   logic release_valid_r;
@@ -234,19 +348,76 @@ module prg_oe_conn
     if (!i_rst_n) begin
       release_valid_r <= 1'b0;
     end else begin
-      release_valid_r <= advance;
+      release_valid_r <= late_applied && late_advance_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (late_applied && late_advance_r) begin
       release_r.conn  <= late_conn_r;
-      release_r.bytes <= ACKED_W'(ack_past_una);
+      release_r.bytes <= late_acked_r;
     end
   end
 
   assign o_release_valid = release_valid_r;
   assign o_release       = release_r;
+
+  // TICK
+  // The connection whose index equals the low bits of the time has its tick. One tick per
+  // cycle, so its fields are selected and the expiry is decided once, here.
+  conn_mask_t tick_select;
+  logic tick_running;
+  logic [TIMER_W-1:0] tick_ticks;
+  logic [BACKOFF_W-1:0] tick_backoff;
+  logic [RETRY_W-1:0] tick_retries;
+  logic tick_probe_wanted;
+  logic tick_draining;
+  logic tick_empty;
+  logic [SEQ_W-1:0] tick_una;
+  logic [SEQ_W-1:0] tick_nxt;
+
+  assign tick_select = i_time[TICK_W-1:CONN_BITS] == '0 ?
+      CONNECTIONS'(1) << i_time[CONN_BITS-1:0] : '0;
+
+  always_comb begin
+    tick_running = 1'b0;
+    tick_ticks = '0;
+    tick_backoff = '0;
+    tick_retries = '0;
+    tick_probe_wanted = 1'b0;
+    tick_draining = 1'b0;
+    tick_empty = 1'b0;
+    tick_una = '0;
+    tick_nxt = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      tick_running |= tick_select[conn] && running_r[conn];
+      tick_ticks |= tick_select[conn] ? ticks_r[conn] : '0;
+      tick_backoff |= tick_select[conn] ? backoff_r[conn] : '0;
+      tick_retries |= tick_select[conn] ? retries_r[conn] : '0;
+      tick_probe_wanted |= tick_select[conn] && probe_wanted_r[conn];
+      tick_draining |= tick_select[conn] && (state_r[conn] == CONN_DRAINING || drain_command[conn]);
+      tick_empty |= tick_select[conn] && i_txbuf_empty[conn];
+      tick_una |= tick_select[conn] ? snd_una_r[conn] : '0;
+      tick_nxt |= tick_select[conn] ? snd_nxt_r[conn] : '0;
+    end
+  end
+
+  logic expire;
+  logic tick_outstanding;
+  logic [RETRY_W:0] retries_up;
+  logic fail;
+  logic [BACKOFF_W-1:0] backoff_up;
+  logic [TIMER_W-1:0] ticks_down;
+  logic [TIMER_W-1:0] timeout_up;
+
+  assign expire = tick_running && tick_ticks == TIMER_W'(1);
+  assign tick_outstanding = tick_una != tick_nxt;
+  assign retries_up = {1'b0, tick_retries} + 1'b1;
+  assign fail = retries_up > {1'b0, i_timer_config.retry_limit};
+  assign backoff_up = {1'b0, tick_backoff} + 1'b1 > {1'b0, i_timer_config.backoff_limit} ?
+      i_timer_config.backoff_limit : tick_backoff + 1'b1;
+  assign ticks_down = tick_ticks - 1'b1;
+  assign timeout_up = timeout_r[backoff_up];
 
   // GOOD FRAME END
   // One frame ends per cycle, so snd_nxt has one shared adder behind a one-hot select.
@@ -265,31 +436,80 @@ module prg_oe_conn
   end
 
   // CONNECTIONS
+  conn_mask_t retransmit_start_r;
+  conn_mask_t retransmit_single_r;
+  conn_mask_t close_r;
+  close_reason_e close_reason_r[CONNECTIONS];
+  conn_mask_t timeout_here;
+  conn_mask_t fail_here;
+  conn_mask_t drained_here;
+  conn_mask_t fast_here;
+
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
-    logic established;
-    logic open_command;
-    logic summary_here;
+    logic segment_here;
     logic grant_here;
+    logic probe_grant_here;
     logic rollback_here;
     logic done_here;
     logic message_done;
     logic good_message;
     logic aborted_message;
     logic clear_pending;
+    logic tick_here;
+    logic expiry_here;
+    logic reset_here;
+    logic go_back_here;
+    logic probe_here;
+    logic closing;
+    close_reason_e reason;
+    logic probe_wanted;
 
-    assign established = state_r[conn] == CONN_ESTABLISHED;
-    assign open_command = i_open_valid && i_open.conn == CONN_W'(conn);
-    assign summary_here = late_valid_r && late_select_r[conn];
+    assign segment_here = late_here[conn];
     assign grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
-        && i_grant_event.conn == CONN_W'(conn) && established;
-    assign rollback_here = i_rollback_valid && i_rollback.conn == CONN_W'(conn) && established;
+        && i_grant_event.conn == CONN_W'(conn) && live[conn];
+    assign probe_grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
+        && i_grant_event.conn == CONN_W'(conn);
+    assign rollback_here = i_rollback_valid && i_rollback.conn == CONN_W'(conn) && live[conn];
     assign done_here = i_frame_done_valid && i_frame_done.kind != FRAME_HOST
         && i_frame_done.conn == CONN_W'(conn) && i_frame_done.generation == generation_r[conn]
-        && established;
+        && live[conn];
     assign message_done = done_here && i_frame_done.kind == FRAME_MESSAGE;
     assign good_message = message_done && i_frame_done.good;
     assign aborted_message = message_done && !i_frame_done.good && !i_frame_done.dropped;
     assign clear_pending = done_here && i_frame_done.good && i_frame_done.ack == rcv_nxt_r[conn];
+
+    // Closes, in the order command, segment, tick
+    assign reset_here = segment_here && late_reset_r;
+    assign tick_here = tick_select[conn] && live[conn] && !abort_command[conn] && !reset_here;
+    assign drained_here[conn] = tick_here && tick_draining && tick_empty;
+    assign expiry_here = tick_here && expire && !drained_here[conn]
+        && !(segment_here && late_advance_r);
+    assign fail_here[conn] = expiry_here && tick_outstanding && fail;
+    assign timeout_here[conn] = expiry_here && tick_outstanding;
+    assign go_back_here = timeout_here[conn] && !fail;
+    assign probe_here = expiry_here && !tick_outstanding && tick_probe_wanted;
+    assign fast_here[conn] = segment_here && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
+        && !go_back_r[conn] && !timeout_here[conn] && !closing;
+    assign closing = abort_command[conn] || reset_here || drained_here[conn] || fail_here[conn];
+
+    always_comb begin
+      reason = CLOSE_ABORT;
+      if (abort_command[conn]) begin
+        reason = CLOSE_ABORT;
+      end else if (reset_here) begin
+        reason = CLOSE_RESET;
+      end else if (drained_here[conn]) begin
+        reason = CLOSE_DRAINED;
+      end else begin
+        reason = CLOSE_FAILED;
+      end
+    end
+
+    // A head message that does not fit the window while nothing is outstanding. With
+    // snd_gnt equal to snd_una the window test reduces to the length against snd_wnd.
+    assign probe_wanted = live[conn] && i_head[conn].valid && i_head[conn].complete
+        && !i_head[conn].dropped && snd_una_r[conn] == snd_nxt_r[conn]
+        && snd_nxt_r[conn] == snd_gnt_r[conn] && SEQ_W'(i_head[conn].length) > snd_wnd_r[conn];
 
     // GRANTED POINTER
     // A grant, a rollback and an abort of one connection are summed before the one add, so
@@ -309,62 +529,184 @@ module prg_oe_conn
       end
     end
 
-    // TABLE UPDATE
+    // STATE
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        state_r[conn]      <= CONN_CLOSED;
-        generation_r[conn] <= '0;
-        pending_r[conn]    <= 1'b0;
-      end else if (open_command) begin
-        state_r[conn]      <= CONN_ESTABLISHED;
-        generation_r[conn] <= generation_r[conn] + 1'b1;
-        pending_r[conn]    <= 1'b0;
-      end else if (summary_here && late_pending_r) begin
-        pending_r[conn] <= 1'b1;
-      end else if (clear_pending) begin
-        pending_r[conn] <= 1'b0;
+        state_r[conn]        <= CONN_CLOSED;
+        generation_r[conn]   <= '0;
+        close_r[conn]        <= 1'b0;
+        close_reason_r[conn] <= CLOSE_ABORT;
+      end else begin
+        close_r[conn] <= live[conn] && closing;
+        if (closing) begin
+          close_reason_r[conn] <= reason;
+        end
+        if (open_command[conn]) begin
+          state_r[conn]      <= CONN_ESTABLISHED;
+          generation_r[conn] <= generation_r[conn] + 1'b1;
+        end else if (abort_command[conn] || drained_here[conn]) begin
+          state_r[conn] <= CONN_CLOSED;
+        end else if (reset_here) begin
+          state_r[conn] <= CONN_RESET;
+        end else if (fail_here[conn]) begin
+          state_r[conn] <= CONN_FAILED;
+        end else if (drain_command[conn]) begin
+          state_r[conn] <= CONN_DRAINING;
+        end
       end
     end
 
+    // FLAGS AND COUNTS
     always_ff @(posedge i_clk) begin
-      if (open_command) begin
-        snd_una_r[conn] <= i_open.snd_nxt;
-        snd_gnt_r[conn] <= i_open.snd_nxt;
-        snd_nxt_r[conn] <= i_open.snd_nxt;
-        rcv_nxt_r[conn] <= i_open.rcv_nxt;
-        snd_wnd_r[conn] <= SEQ_W'(i_open.snd_window) << i_open.snd_scale;
-        snd_wl1_r[conn] <= i_open.rcv_nxt - 1'b1;
-        snd_wl2_r[conn] <= i_open.snd_nxt;
-        scale_r[conn]   <= i_open.snd_scale;
+      if (!i_rst_n) begin
+        pending_r[conn]      <= 1'b0;
+        fin_r[conn]          <= 1'b0;
+        go_back_r[conn]      <= 1'b0;
+        probe_r[conn]        <= 1'b0;
+        dup_count_r[conn]    <= '0;
+        probe_wanted_r[conn] <= 1'b0;
+      end else begin
+        probe_wanted_r[conn] <= probe_wanted;
+        if (open_command[conn] || closing) begin
+          pending_r[conn]   <= 1'b0;
+          fin_r[conn]       <= 1'b0;
+          go_back_r[conn]   <= 1'b0;
+          probe_r[conn]     <= 1'b0;
+          dup_count_r[conn] <= '0;
+        end else begin
+          if (segment_here && late_pending_r) begin
+            pending_r[conn] <= 1'b1;
+          end else if (clear_pending) begin
+            pending_r[conn] <= 1'b0;
+          end
+          if (segment_here && late_fin_r) begin
+            fin_r[conn] <= 1'b1;
+          end
+          if (segment_here && late_advance_r) begin
+            dup_count_r[conn] <= '0;
+          end else if (segment_here && late_dup_r && dup_count_r[conn] != '1) begin
+            dup_count_r[conn] <= dup_count_r[conn] + 1'b1;
+          end
+          if (go_back_here) begin
+            go_back_r[conn] <= 1'b1;
+          end else if (segment_here && late_advance_r && recovered) begin
+            go_back_r[conn] <= 1'b0;
+          end
+          if (probe_here) begin
+            probe_r[conn] <= 1'b1;
+          end else if (probe_grant_here || !probe_wanted_r[conn]) begin
+            probe_r[conn] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    // TIMER
+    // Priority: open and close, an advancing ACK, the expiry, then a start and the count.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        running_r[conn] <= 1'b0;
+        ticks_r[conn]   <= '0;
+        backoff_r[conn] <= '0;
+        retries_r[conn] <= '0;
+      end else if (open_command[conn] || closing) begin
+        running_r[conn] <= 1'b0;
+        ticks_r[conn]   <= '0;
+        backoff_r[conn] <= '0;
+        retries_r[conn] <= '0;
+      end else if (segment_here && late_advance_r) begin
+        backoff_r[conn] <= '0;
+        retries_r[conn] <= '0;
+        running_r[conn] <= good_message || late_outstanding || probe_wanted_r[conn];
+        ticks_r[conn]   <= good_message || late_outstanding || probe_wanted_r[conn] ?
+            timeout_r[0] : '0;
+      end else if (expiry_here) begin
+        if (go_back_here) begin
+          retries_r[conn] <= retries_up[RETRY_W-1:0];
+        end
+        if (go_back_here || probe_here) begin
+          backoff_r[conn] <= backoff_up;
+          ticks_r[conn]   <= timeout_up;
+        end else if (good_message) begin
+          ticks_r[conn] <= timeout_r[backoff_r[conn]];
+        end else begin
+          running_r[conn] <= 1'b0;
+          ticks_r[conn]   <= '0;
+        end
+      end else if (!running_r[conn] && live[conn] && (good_message || probe_wanted_r[conn])) begin
+        running_r[conn] <= 1'b1;
+        ticks_r[conn]   <= timeout_r[backoff_r[conn]];
+      end else if (tick_here && running_r[conn]) begin
+        ticks_r[conn] <= ticks_down;
+      end
+    end
+
+    // RETRANSMISSION START AND CLOSE
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        retransmit_start_r[conn]  <= 1'b0;
+        retransmit_single_r[conn] <= 1'b0;
+      end else begin
+        retransmit_start_r[conn]  <= go_back_here || fast_here[conn];
+        retransmit_single_r[conn] <= fast_here[conn];
+      end
+    end
+
+    // SEQUENCE FIELDS
+    always_ff @(posedge i_clk) begin
+      if (open_command[conn]) begin
+        snd_una_r[conn] <= i_command.snd_nxt;
+        snd_gnt_r[conn] <= i_command.snd_nxt;
+        snd_nxt_r[conn] <= i_command.snd_nxt;
+        rcv_nxt_r[conn] <= i_command.rcv_nxt;
+        snd_wnd_r[conn] <= SEQ_W'(i_command.snd_window) << i_command.snd_scale;
+        snd_wl1_r[conn] <= i_command.rcv_nxt - 1'b1;
+        snd_wl2_r[conn] <= i_command.snd_nxt;
+        recover_r[conn] <= i_command.snd_nxt;
+        scale_r[conn]   <= i_command.snd_scale;
       end else begin
         snd_gnt_r[conn] <= snd_gnt_r[conn] + SEQ_W'(gnt_delta);
         if (good_message) begin
           snd_nxt_r[conn] <= done_nxt;
         end
-        if (summary_here && advance) begin
+        if (go_back_here) begin
+          recover_r[conn] <= tick_nxt;
+        end
+        if (segment_here && late_advance_r) begin
           snd_una_r[conn] <= late_ack_number_r;
         end
-        if (summary_here && window_update) begin
-          snd_wnd_r[conn] <= window_scaled;
+        if (segment_here && late_window_r) begin
+          snd_wnd_r[conn] <= late_window_scaled_r;
           snd_wl1_r[conn] <= late_seq_r;
           snd_wl2_r[conn] <= late_ack_number_r;
         end
-        if (summary_here && late_deliver_r) begin
-          rcv_nxt_r[conn] <= segment_end;
+        if (segment_here && (late_deliver_r || late_fin_r)) begin
+          rcv_nxt_r[conn] <= late_rcv;
         end
       end
     end
 
     always_comb begin
-      o_conn_view[conn].state       = state_r[conn];
-      o_conn_view[conn].generation  = generation_r[conn];
-      o_conn_view[conn].snd_una     = snd_una_r[conn];
-      o_conn_view[conn].snd_gnt     = snd_gnt_r[conn];
-      o_conn_view[conn].snd_nxt     = snd_nxt_r[conn];
-      o_conn_view[conn].rcv_nxt     = rcv_nxt_r[conn];
-      o_conn_view[conn].snd_wnd     = snd_wnd_r[conn];
-      o_conn_view[conn].pending_ack = pending_r[conn];
+      o_conn_view[conn].state         = state_r[conn];
+      o_conn_view[conn].generation    = generation_r[conn];
+      o_conn_view[conn].snd_una       = snd_una_r[conn];
+      o_conn_view[conn].snd_gnt       = snd_gnt_r[conn];
+      o_conn_view[conn].snd_nxt       = snd_nxt_r[conn];
+      o_conn_view[conn].rcv_nxt       = rcv_nxt_r[conn];
+      o_conn_view[conn].snd_wnd       = snd_wnd_r[conn];
+      o_conn_view[conn].pending_ack   = pending_r[conn];
+      o_conn_view[conn].fin_received  = fin_r[conn];
+      o_conn_view[conn].go_back       = go_back_r[conn];
+      o_conn_view[conn].probe         = probe_r[conn];
+      o_conn_view[conn].dup_count     = dup_count_r[conn];
+      o_conn_view[conn].retries       = retries_r[conn];
+      o_conn_view[conn].backoff       = backoff_r[conn];
+      o_conn_view[conn].timer_running = running_r[conn];
+      o_conn_view[conn].timer_ticks   = ticks_r[conn];
+      o_conn_view[conn].recover       = recover_r[conn];
     end
+
+    assign o_close_reason[conn] = close_reason_r[conn];
 
     // ASSERTIONS
 `ifndef SYNTHESIS
@@ -378,17 +720,133 @@ module prg_oe_conn
     // SEND_BUFFER parameter, so the largest send buffer bounds them.
     sequence_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        established |-> sent_span <= granted_span && granted_span <= SEQ_W'(MAX_SEND_BUFFER));
+        live[conn] |-> sent_span <= granted_span && granted_span <= SEQ_W'(MAX_SEND_BUFFER));
 
-    open_only_when_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_command |-> !established);
+    open_only_when_not_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_command[conn] |-> !live[conn]);
 
-    grant_only_when_established :
+    drain_only_when_established :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
-        && i_grant_event.conn == CONN_W'(conn) |-> established);
+        drain_command[conn] |-> state_r[conn] == CONN_ESTABLISHED);
+
+    abort_only_when_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_command[conn] |-> live[conn]);
+
+    grant_only_when_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_grant_event_valid && i_grant_event.kind != FRAME_HOST
+        && i_grant_event.conn == CONN_W'(conn) |-> live[conn]);
+
+    // Values of the previous cycle, kept in flops so every tool samples them alike
+    logic live_before;
+    conn_state_e state_before;
+    logic [GENERATION_W-1:0] generation_before;
+    logic open_before;
+    logic drain_before;
+    logic [BACKOFF_W-1:0] backoff_before;
+    logic [BACKOFF_W-1:0] backoff_limit_before;
+
+    always_ff @(posedge i_clk) begin
+      backoff_before       <= backoff_r[conn];
+      backoff_limit_before <= i_timer_config.backoff_limit;
+      live_before          <= live[conn];
+      state_before         <= state_r[conn];
+      generation_before    <= generation_r[conn];
+      open_before          <= open_command[conn];
+      drain_before         <= drain_command[conn];
+    end
+
+    // A closed, reset or failed connection only opens; a live one only drains or closes
+    opened_only_by_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !live_before && state_r[conn] != state_before
+        |-> open_before && state_r[conn] == CONN_ESTABLISHED);
+
+    drained_only_by_drain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[conn] == CONN_DRAINING && state_before != CONN_DRAINING
+        |-> drain_before && state_before == CONN_ESTABLISHED);
+
+    live_never_reopened :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_before && live[conn] |-> generation_r[conn] == generation_before);
+
+    close_pulse_with_state_change :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_close[conn] |-> live_before && !live[conn]);
+
+    state_change_with_close_pulse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_before && !live[conn] |-> o_close[conn]);
+
+    timer_only_when_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        running_r[conn] |-> live[conn] && ticks_r[conn] != '0);
+
+    retransmit_only_when_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_retransmit_start[conn] |-> live[conn]);
+
+    single_only_with_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_retransmit_single[conn] |-> o_retransmit_start[conn]);
+
+    go_back_only_with_data_outstanding :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_retransmit_start[conn] && !o_retransmit_single[conn] |-> go_back_r[conn]
+        && recover_r[conn] != snd_una_r[conn]);
+
+    backoff_within_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        backoff_r[conn] != backoff_before && backoff_r[conn] != '0
+        |-> backoff_r[conn] <= backoff_limit_before);
+
+    // The retry count passes the limit only in the expiry that fails the connection, and
+    // is cleared by that close.
+    logic [RETRY_W:0] highest_retry_limit;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        highest_retry_limit <= {1'b0, i_timer_config.retry_limit};
+      end else if ({1'b0, i_timer_config.retry_limit} > highest_retry_limit) begin
+        highest_retry_limit <= {1'b0, i_timer_config.retry_limit};
+      end
+    end
+
+    retries_within_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        {1'b0, retries_r[conn]} <= highest_retry_limit + 1'b1);
+
+    fail_only_past_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fail_here[conn] |-> retries_up > {1'b0, i_timer_config.retry_limit});
 `endif
   end
+
+  // EVENTS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r.delivered       <= deliver;
+      events_r.trimmed         <= trimmed;
+      events_r.out_of_order    <= out_of_order;
+      events_r.old_segment     <= old_segment;
+      events_r.acked           <= late_applied && late_advance_r;
+      events_r.dup_ack         <= late_applied && late_dup_r;
+      events_r.fast_retransmit <= fast_here != '0;
+      events_r.timeout         <= timeout_here != '0;
+      events_r.peer_reset      <= late_applied && late_reset_r;
+      events_r.challenge       <= late_applied && late_challenge_r;
+      events_r.fin             <= late_applied && late_fin_r;
+      events_r.drained         <= drained_here != '0;
+      events_r.failed          <= fail_here != '0;
+    end
+  end
+
+  assign o_retransmit_start  = retransmit_start_r;
+  assign o_retransmit_single = retransmit_single_r;
+  assign o_close             = close_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -407,14 +865,51 @@ module prg_oe_conn
   connections_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_summary_valid || 32'(i_summary.conn) < CONNECTIONS)
-      && (!i_open_valid || 32'(i_open.conn) < CONNECTIONS)
+      && (!i_command_valid || 32'(i_command.conn) < CONNECTIONS)
       && (!i_grant_event_valid || i_grant_event.kind == FRAME_HOST
           || 32'(i_grant_event.conn) < CONNECTIONS)
       && (!i_rollback_valid || 32'(i_rollback.conn) < CONNECTIONS));
+
+  one_tick_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tick_select));
+
+  one_tick_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(events_r.drained && events_r.failed));
 `endif
 
   // Fields that only the other units use
   logic unused_inputs;
-  assign unused_inputs = ^{i_frame_done.late, i_frame_done.spec, i_frame_done.vidx, i_frame_done.desc};
+  assign unused_inputs = ^{
+    i_frame_done.late,
+    i_frame_done.spec,
+    i_frame_done.vidx,
+    i_frame_done.desc,
+    i_time[TIME_W-1:TICK_W]
+  };
+
+  logic unused_setup;
+  logic unused_head;
+
+  always_comb begin
+    unused_setup = 1'b0;
+    unused_head  = 1'b0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      unused_setup ^= ^{
+        i_conn_setup[conn].remote_mac,
+        i_conn_setup[conn].remote_ip,
+        i_conn_setup[conn].local_port,
+        i_conn_setup[conn].remote_port
+      };
+      unused_head ^= ^{
+        i_head[conn].due,
+        i_head[conn].spec,
+        i_head[conn].vidx,
+        i_head[conn].desc,
+        i_head[conn].word_offset,
+        i_head[conn].sum,
+        i_head[conn].generation
+      };
+    end
+  end
 
 endmodule
