@@ -459,7 +459,7 @@ class Peer:
             room = max(0, diff(conn.edge, conn.rcv_nxt))
             conn.window = min(0xFFFF, -(-room >> conn.scale))
         elif self.window_changes and self.rng.random() < 0.3:
-            # Zero-window probes are not in this version, so the window always holds a largest message.
+            # A changed window still holds a largest message, so only a closed window makes the engine probe.
             floor = -(-300 >> conn.scale)
             low = max(floor, -(-diff(conn.edge, conn.rcv_nxt) >> conn.scale))
             if low <= 0xFFFF:

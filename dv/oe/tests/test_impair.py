@@ -115,7 +115,7 @@ class Resets:
         env = self.env
         peer = env.peer
         while self.running:
-            await ClockCycles(env.dut.i_clk, self.rng.randint(3000, 9000))
+            await ClockCycles(env.dut.i_clk, self.rng.randint(1500, 4000))
             if not self.running:
                 break
             c = self.rng.choice(self.connections)
@@ -269,7 +269,7 @@ async def engine_acks_lost(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def peer_resets(dut):
-    _, values, applied = await impaired(dut, "peer resets", 510, 300, lambda peer: None, resets=True)
+    _, values, applied = await impaired(dut, "peer resets", 510, 600, lambda peer: None, resets=True)
     applied_at_least(applied, ["peer reset"], least=2)
     assert values[Counter.RX_RESETS] == applied["peer reset"], f"RX_RESETS {values[Counter.RX_RESETS]}"
 
