@@ -169,7 +169,7 @@ module prg_oe_conn
     ack_past_wl2  = i_summary.ack - wl2;
     seq_past_rcv  = i_summary.seq - rcv;
     segment_end   = i_summary.seq + SEQ_W'(i_summary.payload_length);
-    end_past_rcv  = segment_end - rcv;
+    end_past_rcv  = i_summary.seq + SEQ_W'(i_summary.payload_length) - rcv;
     window_scaled = SEQ_W'(i_summary.window) << scale;
     skip_bytes    = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
   end
@@ -191,12 +191,13 @@ module prg_oe_conn
   logic trimmed;
   logic old_segment;
   logic out_of_order;
-  logic fin_in_order;
+  logic fin_empty;
   logic advance;
   logic window_update;
   logic dup_ack;
   logic peer_reset;
-  logic challenge;
+  logic rst_ahead;
+  logic syn_challenge;
   logic set_pending;
 
   assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && segment_live;
@@ -226,17 +227,17 @@ module prg_oe_conn
   assign trimmed = deliver && !in_order;
   assign old_segment = data_step && has_data && !room_drop && starts_before && !ends_after;
   assign out_of_order = data_step && has_data && !room_drop && !in_order && !starts_before;
-  assign fin_in_order = data_step && has_fin && !segment_fin_seen
-      && (deliver || (!has_data && in_order));
+  assign fin_empty = data_step && !has_data && in_order && !segment_fin_seen;
 
-  // RST and SYN
+  // RST and SYN. The RST window compare follows the subtraction, so it is made in the next
+  // cycle from registered values.
   assign peer_reset = segment_ok && has_rst && in_order;
-  assign challenge = segment_ok && ((has_rst && !in_order && $unsigned(
-      seq_past_rcv
-  ) < SEQ_W'(rst_window)) || (has_syn && !has_rst));
+  assign rst_ahead = segment_ok && has_rst && !in_order;
+  assign syn_challenge = segment_ok && has_syn && !has_rst;
 
-  assign set_pending = (data_step && (has_data || !in_order || fin_in_order))
-      || (segment_normal && ack_above) || challenge;
+  // An in-order FIN without data sets the pending ACK here, one with data through its data
+  assign set_pending = (data_step && (has_data || !in_order || (has_fin && !segment_fin_seen)))
+      || (segment_normal && ack_above) || syn_challenge;
 
   // DECISION AND DATA EVENTS
   logic decision_valid_r;
@@ -273,10 +274,14 @@ module prg_oe_conn
   logic late_window_r;
   logic late_dup_r;
   logic late_deliver_r;
-  logic late_fin_r;
+  logic late_has_fin_r;
+  logic late_fin_empty_r;
   logic late_reset_r;
-  logic late_challenge_r;
+  logic late_rst_ahead_r;
+  logic late_syn_r;
   logic late_pending_r;
+  logic [SEQ_W-1:0] late_rst_offset_r;
+  logic [WINDOW_W-1:0] late_rst_window_r;
   logic [SEQ_W-1:0] late_seq_r;
   logic [SEQ_W-1:0] late_ack_number_r;
   logic [SEQ_W-1:0] late_window_scaled_r;
@@ -299,9 +304,13 @@ module prg_oe_conn
       late_window_r        <= window_update;
       late_dup_r           <= dup_ack;
       late_deliver_r       <= deliver;
-      late_fin_r           <= fin_in_order;
+      late_has_fin_r       <= has_fin;
+      late_fin_empty_r     <= fin_empty;
       late_reset_r         <= peer_reset;
-      late_challenge_r     <= challenge;
+      late_rst_ahead_r     <= rst_ahead;
+      late_syn_r           <= syn_challenge;
+      late_rst_offset_r    <= seq_past_rcv;
+      late_rst_window_r    <= rst_window;
       late_pending_r       <= set_pending;
       late_seq_r           <= i_summary.seq;
       late_ack_number_r    <= i_summary.ack;
@@ -319,10 +328,18 @@ module prg_oe_conn
   logic [SEQ_W-1:0] late_rcv;
   logic late_outstanding;
   logic recovered;
+  logic late_fin;
+  logic late_challenge;
+  logic late_set_pending;
+
+  assign late_fin = late_has_fin_r && (late_deliver_r || late_fin_empty_r);
+  assign late_challenge = late_syn_r
+      || (late_rst_ahead_r && late_rst_offset_r < SEQ_W'(late_rst_window_r));
+  assign late_set_pending = late_pending_r || late_challenge;
 
   assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
   assign late_applied = late_here != '0;
-  assign late_rcv = late_end_r + SEQ_W'(late_fin_r);
+  assign late_rcv = late_end_r + SEQ_W'(late_fin);
 
   // snd_nxt and the recover point can change between the two cycles, so they are read now
   always_comb begin
@@ -574,12 +591,12 @@ module prg_oe_conn
           probe_r[conn]     <= 1'b0;
           dup_count_r[conn] <= '0;
         end else begin
-          if (segment_here && late_pending_r) begin
+          if (segment_here && late_set_pending) begin
             pending_r[conn] <= 1'b1;
           end else if (clear_pending) begin
             pending_r[conn] <= 1'b0;
           end
-          if (segment_here && late_fin_r) begin
+          if (segment_here && late_fin) begin
             fin_r[conn] <= 1'b1;
           end
           if (segment_here && late_advance_r) begin
@@ -680,7 +697,7 @@ module prg_oe_conn
           snd_wl1_r[conn] <= late_seq_r;
           snd_wl2_r[conn] <= late_ack_number_r;
         end
-        if (segment_here && (late_deliver_r || late_fin_r)) begin
+        if (segment_here && (late_deliver_r || late_fin)) begin
           rcv_nxt_r[conn] <= late_rcv;
         end
       end
@@ -837,8 +854,8 @@ module prg_oe_conn
       events_r.fast_retransmit <= fast_here != '0;
       events_r.timeout         <= timeout_here != '0;
       events_r.peer_reset      <= late_applied && late_reset_r;
-      events_r.challenge       <= late_applied && late_challenge_r;
-      events_r.fin             <= late_applied && late_fin_r;
+      events_r.challenge       <= late_applied && late_challenge;
+      events_r.fin             <= late_applied && late_fin;
       events_r.drained         <= drained_here != '0;
       events_r.failed          <= fail_here != '0;
     end
