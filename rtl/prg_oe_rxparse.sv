@@ -343,11 +343,18 @@ module prg_oe_rxparse
 
   assign data_offset = s1_data_r[8*AT_OFFSET+4+:4];
 
+  // A frame of three beats is classified like any other, its missing bytes taken as zero, so
+  // it is a segment only when it reaches the data offset. It then ends here, truncated.
+  logic short_segment;
+
   always_comb begin
-    class_app = header_ok_r && !s1_last_r && (|hit);
+    class_app = header_ok_r && (|hit);
     class_app &= field16(s1_data_r, AT_IP_DST_LOW) == i_local_ip[15:0];
     class_app &= data_offset == TCP_DATA_OFFSET[7:4];
+    class_app &= !s1_last_r || s1_keep_r[AT_OFFSET];
   end
+
+  assign short_segment = beat_tcp && s1_last_r && class_app;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -355,7 +362,7 @@ module prg_oe_rxparse
       class_store_r <= 1'b0;
     end else if (beat_tcp) begin
       class_app_r   <= class_app;
-      class_store_r <= class_app && app_room_r;
+      class_store_r <= class_app && app_room_r && !s1_last_r;
     end
   end
 
@@ -428,8 +435,9 @@ module prg_oe_rxparse
   logic         summary_valid_r;
   seg_summary_t summary_r;
 
-  assign segment_end = frame_end && beat_payload && class_app_r;
+  assign segment_end = frame_end && beat_payload && class_app_r || short_segment;
 
+  // A three-beat segment has no window field and stores nothing
   always_comb begin
     summary_nxt.conn = class_conn_r;
     summary_nxt.seq = seq_r;
@@ -439,7 +447,13 @@ module prg_oe_rxparse
     summary_nxt.payload_length = payload_length_r;
     summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated && !s1_oversize_r;
     summary_nxt.fcs_ok = !s1_user_r;
-    summary_nxt.stored = class_store_r && payload_length_r != '0;
+    summary_nxt.stored = beat_payload && class_store_r && payload_length_r != '0;
+    if (beat_tcp) begin
+      summary_nxt.conn  = CONN_W'(hit_index);
+      summary_nxt.seq   = field32(s1_data_r, AT_SEQ);
+      summary_nxt.ack   = field32(s1_data_r, AT_ACK);
+      summary_nxt.flags = byte_at(s1_data_r, AT_FLAGS);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -511,7 +525,7 @@ module prg_oe_rxparse
     end else begin
       flush_r <= word_joined && word_tail;
       if (beat_tcp) begin
-        write_left_r <= (class_app && app_room_r) ? payload_length_r : '0;
+        write_left_r <= (class_app && app_room_r && !s1_last_r) ? payload_length_r : '0;
       end else if (beat_payload) begin
         write_left_r <= word_tail ? '0 : left_after_word;
       end
@@ -531,7 +545,7 @@ module prg_oe_rxparse
   // output stage as well and the decision queue never overflows
   logic app_admit;
 
-  assign app_admit = beat_tcp && class_app && app_room_r && payload_length_r != '0;
+  assign app_admit = beat_tcp && class_app && app_room_r && !s1_last_r && payload_length_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -574,6 +588,7 @@ module prg_oe_rxparse
   // Every frame is written from its first beat while there is room. The TCP beat decides:
   // a host frame is committed there and from then on beat by beat, so the host stream can
   // start before the frame ends, and a segment's three beats are rewound in the next cycle.
+  // A three-beat segment rewinds at its last beat instead, because the next frame may follow.
   // A frame longer than the largest frame is cut, its last kept beat marked last.
   logic                               host_open_r;  // room at the first beat and not a segment
   logic                               host_open;
@@ -584,6 +599,8 @@ module prg_oe_rxparse
   logic                               host_write;
   logic                               host_commit;
   logic                               host_rewind_r;
+  logic                               host_rewind;
+  logic                               host_end;
   host_word_t                         host_write_word;
   host_word_t                         host_head;
   logic       [     HOST_COUNT_W-1:0] host_used;
@@ -592,7 +609,7 @@ module prg_oe_rxparse
   assign host_open  = beat_first ? host_room : host_open_r;
   assign host_words = beat_first ? '0 : host_words_r;
   assign host_frame = !(beat_payload && class_app_r);
-  assign host_write = s1_valid_r && host_open && 32'(host_words) < FRAME_WORDS;
+  assign host_write = s1_valid_r && host_open && 32'(host_words) < FRAME_WORDS && !short_segment;
 
   always_comb begin
     host_commit = 1'b0;
@@ -615,13 +632,16 @@ module prg_oe_rxparse
       host_words_r  <= '0;
       host_rewind_r <= 1'b0;
     end else begin
-      host_rewind_r <= beat_tcp && class_app && host_open;
+      host_rewind_r <= beat_tcp && class_app && host_open && !s1_last_r;
       if (s1_valid_r) begin
         host_open_r  <= host_open && !(beat_tcp && class_app) && !s1_last_r;
         host_words_r <= host_words + HOST_WORD_COUNT_W'(host_write);
       end
     end
   end
+
+  assign host_rewind = host_rewind_r || short_segment && host_open;
+  assign host_end    = frame_end && host_frame && !short_segment;
 
   prg_oe_rxfifo #(
       .WORDS(HOST_FIFO_WORDS),
@@ -632,7 +652,7 @@ module prg_oe_rxparse
       .i_write     (host_write),
       .i_write_data(host_write_word),
       .i_commit    (host_commit),
-      .i_rewind    (host_rewind_r),
+      .i_rewind    (host_rewind),
       .o_used      (host_used),
       .o_valid     (o_host_fifo_valid),
       .o_data      (host_head),
@@ -648,16 +668,17 @@ module prg_oe_rxparse
   rxparse_events_t events_r;
 
   always_comb begin
-    events_nxt                = '0;
-    events_nxt.frame          = frame_end;
-    events_nxt.app_segment    = segment_end;
-    events_nxt.drop_app_room  = segment_end && !class_store_r && payload_length_r != '0;
-    events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
-    events_nxt.bad_fcs        = frame_end && s1_user_r;
-    events_nxt.truncated      = segment_end && truncated;
-    events_nxt.oversize       = oversize;
-    events_nxt.host_frame     = frame_end && host_frame && host_open;
-    events_nxt.drop_host_room = frame_end && host_frame && !host_open;
+    events_nxt = '0;
+    events_nxt.frame = frame_end;
+    events_nxt.app_segment = segment_end;
+    events_nxt.drop_app_room  = segment_end && payload_length_r != '0
+        && !(beat_tcp ? app_room_r : class_store_r);
+    events_nxt.bad_checksum = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
+    events_nxt.bad_fcs = frame_end && s1_user_r;
+    events_nxt.truncated = segment_end && truncated;
+    events_nxt.oversize = oversize;
+    events_nxt.host_frame = host_end && host_open;
+    events_nxt.drop_host_room = host_end && !host_open;
   end
 
   always_ff @(posedge i_clk) begin
@@ -700,6 +721,10 @@ module prg_oe_rxparse
 
   host_rewind_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_rewind_r |-> !host_write);
+
+  short_segment_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short_segment |-> !summary_nxt.checksum_ok && !summary_nxt.stored && !app_admit);
 
   oversize_segment_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -182,10 +182,13 @@ def classify(config, data):
     """Connection index of a segment, or None for the host stream.
 
     A total length above the frame is not known when the frame is classified: the frame is taken as a
-    segment and reported with a bad checksum, as the receive notes of the bench state.
+    segment and reported with a bad checksum, as the receive notes of the bench state. A frame of fewer
+    than three beats goes to the host stream; the first three beats of a longer one decide, bytes past its
+    end taken as zero.
     """
-    if len(data) <= 3 * BEAT_BYTES:
+    if len(data) <= 2 * BEAT_BYTES:
         return None
+    data = classified_bytes(data)
     if int.from_bytes(data[0:6], "big") != config.local_mac or data[12:14] != b"\x08\x00":
         return None
     if data[14] != 0x45 or data[23] != 6:
@@ -206,6 +209,11 @@ def classify(config, data):
         if conn.open and (conn.remote_ip, conn.remote_port, conn.local_port) == (source_ip, source_port, dest_port):
             return conn.index
     return None
+
+
+def classified_bytes(data):
+    """The first three beats of a frame, zero past its end."""
+    return data[: 3 * BEAT_BYTES].ljust(3 * BEAT_BYTES, b"\0")
 
 
 def truncated(data):
@@ -238,13 +246,18 @@ def expected_summary(config, frame):
         conn=frame.app_conn,
         seq=int.from_bytes(data[38:42], "big"),
         ack=int.from_bytes(data[42:46], "big"),
-        # A frame cut inside the window field leaves it unspecified
+        # A frame cut inside a field leaves it unspecified
         window=int.from_bytes(data[48:50], "big") if len(data) >= 50 else None,
-        flags=data[47],
+        flags=data[47] if len(data) >= 48 else None,
         payload_length=payload_length,
         checksum_ok=int(checksum_ok(data)),
         fcs_ok=int(not frame.bad_fcs),
     )
+
+
+def short_segment(frame):
+    """A segment of three beats ends at its TCP header: it stores nothing and needs no room."""
+    return frame.app_conn is not None and len(frame.data) <= 3 * BEAT_BYTES
 
 
 def expected_host_bytes(data):

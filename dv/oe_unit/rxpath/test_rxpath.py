@@ -28,6 +28,7 @@ from rxpath_model import (
     oversize,
     oversize_pad,
     random_frame,
+    short_segment,
     truncated,
     words_of,
 )
@@ -150,7 +151,11 @@ class RxBench:
                 self.expected_events["bad_checksum"] += 1
             if truncated(frame.data):
                 self.expected_events["truncated"] += 1
-            if frame.summary["payload_length"]:
+            if short_segment(frame):
+                # Room is taken as there, so the bench sends three-beat segments with the app side ready
+                assert self.app_room_mode == "ready", "three-beat segment with the app room not predicted"
+                frame.stored, frame.room = False, None
+            elif frame.summary["payload_length"]:
                 words = words_of(frame.summary["payload_length"])
                 frame.stored, frame.room = self.room_outcome(self.app_room_mode, self.app_room, words)
             else:
@@ -309,7 +314,7 @@ class RxBench:
                                 f"{tag}: stored is {seen['stored']}, expected {int(frame.stored)}")
         elif expected["payload_length"] == 0:
             self.checker.expect(seen["stored"] == 0, f"{tag}: a segment without payload stored")
-        if expected["payload_length"] and not seen["stored"]:
+        if expected["payload_length"] and not seen["stored"] and not short_segment(frame):
             self.expected_events["drop_app_room"] += 1
         frame.stored = bool(seen["stored"])
         self.app_room.resolve(frame.room, frame.stored)
@@ -640,10 +645,13 @@ async def receive_errors(dut):
             frame = maker.truncate(good_segment(length, advance=False), keep)
             frame.kind = "truncated"
             queue(frame, bad_fcs=rng.random() < 0.2)
-    # A frame cut to three beats is too short to classify and goes to the host stream
-    frame = maker.truncate(good_segment(200, advance=False), 3 * BEAT_BYTES)
-    frame.kind = "three_beats"
-    queue(frame)
+    # A segment cut to three beats is still one when the data offset byte is in its last beat, and a
+    # frame of two beats goes to the host stream
+    for keep in (2 * BEAT_BYTES, 2 * BEAT_BYTES + 1, 46, 47, 48):
+        for length in (0, 200):
+            frame = maker.truncate(good_segment(length, advance=False), keep)
+            frame.kind = "short"
+            queue(frame, bad_fcs=rng.random() < 0.2)
 
     # Oversize segments, good in every other respect: from one byte past 95 beats to well beyond
     for length in [0, 1, 16, 700, MAX_PAYLOAD]:
