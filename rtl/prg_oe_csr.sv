@@ -395,7 +395,7 @@ module prg_oe_csr
   word_t local_mac_high_written;
   ip_config_t ip_config_written;
   word_t verdict_latency_written;
-  word_t retransmit_timeout_written;
+  word_t timeout_written;
   word_t limits_written;
   word_t irq_enable_written;
   word_t irq_clear_written;
@@ -411,16 +411,15 @@ module prg_oe_csr
   end
 
   always_comb begin
-    local_mac_high_written = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
-    local_mac_low_written = merge_bytes(local_mac_r[31:0], w_data_r, w_strobe_r);
-    local_ip_written = merge_bytes(local_ip_r, w_data_r, w_strobe_r);
-    ip_config_written = merge_bytes(ip_config_r, w_data_r, w_strobe_r);
+    local_mac_high_written  = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
+    local_mac_low_written   = merge_bytes(local_mac_r[31:0], w_data_r, w_strobe_r);
+    local_ip_written        = merge_bytes(local_ip_r, w_data_r, w_strobe_r);
+    ip_config_written       = merge_bytes(ip_config_r, w_data_r, w_strobe_r);
     verdict_latency_written = merge_bytes(CSR_DATA_W'(verdict_latency_r), w_data_r, w_strobe_r);
-    retransmit_timeout_written =
-        merge_bytes(CSR_DATA_W'(retransmit_timeout_r), w_data_r, w_strobe_r);
-    limits_written = merge_bytes(limits_word, w_data_r, w_strobe_r);
-    irq_enable_written = merge_bytes(CSR_DATA_W'(irq_enable_r), w_data_r, w_strobe_r);
-    irq_clear_written = merge_bytes('0, w_data_r, w_strobe_r);
+    timeout_written         = merge_bytes(CSR_DATA_W'(retransmit_timeout_r), w_data_r, w_strobe_r);
+    limits_written          = merge_bytes(limits_word, w_data_r, w_strobe_r);
+    irq_enable_written      = merge_bytes(CSR_DATA_W'(irq_enable_r), w_data_r, w_strobe_r);
+    irq_clear_written       = merge_bytes('0, w_data_r, w_strobe_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -451,7 +450,7 @@ module prg_oe_csr
         verdict_latency_r <= verdict_latency_written[7:0];
       end
       if (write_select.retransmit_timeout) begin
-        retransmit_timeout_r <= retransmit_timeout_written[TIMER_W-1:0];
+        retransmit_timeout_r <= timeout_written[TIMER_W-1:0];
       end
       if (write_select.retransmit_limits) begin
         backoff_limit_r <= limits_written[LIMITS_BACKOFF_LSB+:BACKOFF_W];
@@ -631,44 +630,62 @@ module prg_oe_csr
   typedef logic [COUNT_STEP_W-1:0] step_t;
 
   word_t counter_r[COUNTERS];
+  logic [COUNTERS-1:0] counter_event;
   step_t counter_step[COUNTERS];
   logic counter_clear;
   step_t discarded;
 
+  always_comb begin
+    counter_event                                = '0;
+    counter_event[int'(COUNT_MSG_ACCEPTED)]      = i_txin_events.accepted;
+    counter_event[int'(COUNT_MSG_DROP_LENGTH)]   = i_txin_events.drop_length;
+    counter_event[int'(COUNT_MSG_DROP_CONN)]     = i_txin_events.drop_connection;
+    counter_event[int'(COUNT_MSG_DROP_ROOM)]     = i_txin_events.drop_room;
+    counter_event[int'(COUNT_MSG_DROP_GAP)]      = i_txin_events.drop_gap;
+    counter_event[int'(COUNT_MSG_DROP_SHORT)]    = i_txin_events.drop_short;
+    counter_event[int'(COUNT_MSG_DROP_LONG)]     = i_txin_events.drop_long;
+    counter_event[int'(COUNT_VERDICT_PASS)]      = i_txin_events.verdict_pass;
+    counter_event[int'(COUNT_VERDICT_CANCEL)]    = i_txin_events.verdict_cancel;
+    counter_event[int'(COUNT_MSG_CANCELLED)]     = i_sched_events.cancelled;
+    counter_event[int'(COUNT_MSG_DROPPED_HEAD)]  = i_sched_events.dropped_head;
+    counter_event[int'(COUNT_LATE_VERDICT)]      = i_sched_events.late_verdict;
+    counter_event[int'(COUNT_TX_MESSAGE_FRAMES)] = i_txframe_events.message_frame;
+    counter_event[int'(COUNT_TX_ACK_FRAMES)]     = i_txframe_events.ack_frame;
+    counter_event[int'(COUNT_TX_HOST_FRAMES)]    = i_txframe_events.host_frame;
+    counter_event[int'(COUNT_TX_ABORTED_FRAMES)] = i_txframe_events.aborted_frame;
+    counter_event[int'(COUNT_RX_FRAMES)]         = i_rxparse_events.frame;
+    counter_event[int'(COUNT_RX_APP_SEGMENTS)]   = i_rxparse_events.app_segment;
+    counter_event[int'(COUNT_RX_HOST_FRAMES)]    = i_rxparse_events.host_frame;
+    counter_event[int'(COUNT_RX_DROP_APP_ROOM)]  = i_rxparse_events.drop_app_room;
+    counter_event[int'(COUNT_RX_DROP_HOST_ROOM)] = i_rxparse_events.drop_host_room;
+    counter_event[int'(COUNT_RX_BAD_CHECKSUM)]   = i_rxparse_events.bad_checksum;
+    counter_event[int'(COUNT_RX_BAD_FCS)]        = i_rxparse_events.bad_fcs;
+    counter_event[int'(COUNT_RX_DELIVERED)]      = i_conn_events.delivered;
+    counter_event[int'(COUNT_RX_TRIMMED)]        = i_conn_events.trimmed;
+    counter_event[int'(COUNT_RX_OUT_OF_ORDER)]   = i_conn_events.out_of_order;
+    counter_event[int'(COUNT_RX_OLD)]            = i_conn_events.old_segment;
+    counter_event[int'(COUNT_ACKS)]              = i_conn_events.acked;
+    counter_event[int'(COUNT_LATE_PASS)]         = i_sched_events.late_pass;
+    counter_event[int'(COUNT_LATE_CANCEL)]       = i_sched_events.late_cancel;
+    counter_event[int'(COUNT_TX_RETRANSMIT)]     = i_txframe_events.retransmit_frame;
+    counter_event[int'(COUNT_TX_PROBE)]          = i_txframe_events.probe_frame;
+    counter_event[int'(COUNT_DUP_ACKS)]          = i_conn_events.dup_ack;
+    counter_event[int'(COUNT_FAST_RETRANSMITS)]  = i_conn_events.fast_retransmit;
+    counter_event[int'(COUNT_TIMEOUTS)]          = i_conn_events.timeout;
+    counter_event[int'(COUNT_RX_RESETS)]         = i_conn_events.peer_reset;
+    counter_event[int'(COUNT_RX_CHALLENGES)]     = i_conn_events.challenge;
+    counter_event[int'(COUNT_RX_FINS)]           = i_conn_events.fin;
+    counter_event[int'(COUNT_RX_TRUNCATED)]      = i_rxparse_events.truncated;
+    counter_event[int'(COUNT_RX_OVERSIZE)]       = i_rxparse_events.oversize;
+  end
+
+  // The send buffer reports released and discarded messages as counts
   assign discarded = step_t'(i_txbuf_events.discarded);
 
   always_comb begin
     for (int counter = 0; counter < COUNTERS; counter++) begin
-      counter_step[counter] = '0;
+      counter_step[counter] = step_t'(counter_event[counter]);
     end
-    counter_step[int'(COUNT_MSG_ACCEPTED)] = step_t'(i_txin_events.accepted);
-    counter_step[int'(COUNT_MSG_DROP_LENGTH)] = step_t'(i_txin_events.drop_length);
-    counter_step[int'(COUNT_MSG_DROP_CONN)] = step_t'(i_txin_events.drop_connection);
-    counter_step[int'(COUNT_MSG_DROP_ROOM)] = step_t'(i_txin_events.drop_room);
-    counter_step[int'(COUNT_MSG_DROP_GAP)] = step_t'(i_txin_events.drop_gap);
-    counter_step[int'(COUNT_MSG_DROP_SHORT)] = step_t'(i_txin_events.drop_short);
-    counter_step[int'(COUNT_MSG_DROP_LONG)] = step_t'(i_txin_events.drop_long);
-    counter_step[int'(COUNT_VERDICT_PASS)] = step_t'(i_txin_events.verdict_pass);
-    counter_step[int'(COUNT_VERDICT_CANCEL)] = step_t'(i_txin_events.verdict_cancel);
-    counter_step[int'(COUNT_MSG_CANCELLED)] = step_t'(i_sched_events.cancelled);
-    counter_step[int'(COUNT_MSG_DROPPED_HEAD)] = step_t'(i_sched_events.dropped_head);
-    counter_step[int'(COUNT_LATE_VERDICT)] = step_t'(i_sched_events.late_verdict);
-    counter_step[int'(COUNT_TX_MESSAGE_FRAMES)] = step_t'(i_txframe_events.message_frame);
-    counter_step[int'(COUNT_TX_ACK_FRAMES)] = step_t'(i_txframe_events.ack_frame);
-    counter_step[int'(COUNT_TX_HOST_FRAMES)] = step_t'(i_txframe_events.host_frame);
-    counter_step[int'(COUNT_TX_ABORTED_FRAMES)] = step_t'(i_txframe_events.aborted_frame);
-    counter_step[int'(COUNT_RX_FRAMES)] = step_t'(i_rxparse_events.frame);
-    counter_step[int'(COUNT_RX_APP_SEGMENTS)] = step_t'(i_rxparse_events.app_segment);
-    counter_step[int'(COUNT_RX_HOST_FRAMES)] = step_t'(i_rxparse_events.host_frame);
-    counter_step[int'(COUNT_RX_DROP_APP_ROOM)] = step_t'(i_rxparse_events.drop_app_room);
-    counter_step[int'(COUNT_RX_DROP_HOST_ROOM)] = step_t'(i_rxparse_events.drop_host_room);
-    counter_step[int'(COUNT_RX_BAD_CHECKSUM)] = step_t'(i_rxparse_events.bad_checksum);
-    counter_step[int'(COUNT_RX_BAD_FCS)] = step_t'(i_rxparse_events.bad_fcs);
-    counter_step[int'(COUNT_RX_DELIVERED)] = step_t'(i_conn_events.delivered);
-    counter_step[int'(COUNT_RX_TRIMMED)] = step_t'(i_conn_events.trimmed);
-    counter_step[int'(COUNT_RX_OUT_OF_ORDER)] = step_t'(i_conn_events.out_of_order);
-    counter_step[int'(COUNT_RX_OLD)] = step_t'(i_conn_events.old_segment);
-    counter_step[int'(COUNT_ACKS)] = step_t'(i_conn_events.acked);
     counter_step[int'(COUNT_MSG_ACKED)] = step_t'(i_txbuf_events.acked);
     counter_step[int'(COUNT_DISCARDED_ABORT)] =
         (i_txbuf_events.discard_reason == CLOSE_ABORT) ? discarded : '0;
@@ -676,18 +693,6 @@ module prg_oe_csr
         (i_txbuf_events.discard_reason == CLOSE_RESET) ? discarded : '0;
     counter_step[int'(COUNT_DISCARDED_FAILED)] =
         (i_txbuf_events.discard_reason == CLOSE_FAILED) ? discarded : '0;
-    counter_step[int'(COUNT_LATE_PASS)] = step_t'(i_sched_events.late_pass);
-    counter_step[int'(COUNT_LATE_CANCEL)] = step_t'(i_sched_events.late_cancel);
-    counter_step[int'(COUNT_TX_RETRANSMIT)] = step_t'(i_txframe_events.retransmit_frame);
-    counter_step[int'(COUNT_TX_PROBE)] = step_t'(i_txframe_events.probe_frame);
-    counter_step[int'(COUNT_DUP_ACKS)] = step_t'(i_conn_events.dup_ack);
-    counter_step[int'(COUNT_FAST_RETRANSMITS)] = step_t'(i_conn_events.fast_retransmit);
-    counter_step[int'(COUNT_TIMEOUTS)] = step_t'(i_conn_events.timeout);
-    counter_step[int'(COUNT_RX_RESETS)] = step_t'(i_conn_events.peer_reset);
-    counter_step[int'(COUNT_RX_CHALLENGES)] = step_t'(i_conn_events.challenge);
-    counter_step[int'(COUNT_RX_FINS)] = step_t'(i_conn_events.fin);
-    counter_step[int'(COUNT_RX_TRUNCATED)] = step_t'(i_rxparse_events.truncated);
-    counter_step[int'(COUNT_RX_OVERSIZE)] = step_t'(i_rxparse_events.oversize);
   end
 
   assign counter_clear = write_enable && write_select.counter_clear;

@@ -666,18 +666,20 @@ module prg_oe_rxparse
   // EVENT COUNTS
   rxparse_events_t events_nxt;
   rxparse_events_t events_r;
+  logic segment_room;  // room for the payload, which a three-beat segment has not got
+
+  assign segment_room = beat_tcp ? app_room_r : class_store_r;
 
   always_comb begin
-    events_nxt = '0;
-    events_nxt.frame = frame_end;
-    events_nxt.app_segment = segment_end;
-    events_nxt.drop_app_room  = segment_end && payload_length_r != '0
-        && !(beat_tcp ? app_room_r : class_store_r);
-    events_nxt.bad_checksum = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
-    events_nxt.bad_fcs = frame_end && s1_user_r;
-    events_nxt.truncated = segment_end && truncated;
-    events_nxt.oversize = oversize;
-    events_nxt.host_frame = host_end && host_open;
+    events_nxt                = '0;
+    events_nxt.frame          = frame_end;
+    events_nxt.app_segment    = segment_end;
+    events_nxt.drop_app_room  = segment_end && !segment_room && payload_length_r != '0;
+    events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
+    events_nxt.bad_fcs        = frame_end && s1_user_r;
+    events_nxt.truncated      = segment_end && truncated;
+    events_nxt.oversize       = oversize;
+    events_nxt.host_frame     = host_end && host_open;
     events_nxt.drop_host_room = host_end && !host_open;
   end
 
