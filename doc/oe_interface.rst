@@ -262,7 +262,7 @@ happens, and its beats are discarded up to and including the next beat with
 
 A message whose connection closes (see Connection lifecycle) after its first
 beat and before its last beat is dropped the same way and counted in
-MSG_DROP_CONN.
+MSG_DROP_CONN, also when a gap or a wrong ``tlast`` falls in the same cycle.
 
 A message whose last beat arrives without a drop is accepted (MSG_ACCEPTED).
 The first beat after a dropped message's discarded beats is a new first beat.
@@ -1017,7 +1017,9 @@ RCV_START, snd_wnd becomes the window field shifted by the scale, SND.WL1
 becomes RCV_START - 1 and SND.WL2 becomes SND_START, so the first segment from
 the peer updates the window. The pending ACK, FIN received, the duplicate ACK
 count, retries and backoff are clear, and the timer is stopped. A command
-takes effect in the cycle in which its BVALID is first asserted.
+takes effect in the cycle in which its BVALID is first asserted. The state is
+checked when the write is answered, so a DRAIN or ABORT of a connection that
+closes by itself before that cycle is answered OKAY and has no effect.
 
 An interrupt status bit is set by its event and cleared by writing one to it.
 The clear takes effect at the clock edge that starts the write's BVALID cycle,
@@ -1103,7 +1105,7 @@ Connection registers
      - recover point of the last go-back
 
 The setup registers (0x04 to 0x20) reset to zero. A write to them answers
-SLVERR and changes nothing while the connection is not closed, also when no
+SLVERR and changes nothing while the connection is live, also when no
 strobe is set. The live fields (0x24 to 0x3C) of a connection that has not
 been opened since reset are undefined.
 
