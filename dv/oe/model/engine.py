@@ -66,6 +66,7 @@ RX_LAG = 8
 RELEASE_LAG = 16
 GRANT_LEAD = 3
 GRANT_PIPE = 16
+CSR_LEAD = 4
 CLASSIFY_BEATS = 3
 OVERSIZE_BEATS = 95
 FRAME_LAG = 4
@@ -146,6 +147,7 @@ class Message:
         self.first_cycle = first_cycle
         self.verdict_index = verdict_index
         self.payload = bytearray()
+        self.beats_in = 1  # beats transferred so far
         self.state = ARRIVING
         self.drop_reason = None
         self.drop_cycle = None
@@ -393,6 +395,7 @@ class EngineModel:
         self.conns = [Connection(c) for c in range(self.connections)]
         self.input_state = "idle"
         self.current = None
+        self.close_drop = None  # (message, last cycle of its close) while its beats are discarded
         self.spec_entries = []  # one per speculative first beat: the message or None when dropped at its first beat
         self.spec_first_cycles = []
         self.verdicts_in = 0
@@ -573,7 +576,9 @@ class EngineModel:
         """(surely live, possibly live) in a cycle, for closes whose cycle is known to a range."""
         if conn.live:
             return conn.drain_low is None or cycle < conn.drain_low, True
-        recent = conn.close_high is not None and conn.close_high >= cycle and conn.open_cycle is not None
+        # A command's state check comes up to CSR_LEAD cycles before its BVALID, so a connection that closed by
+        # itself in those cycles may still be taken as live.
+        recent = conn.close_high is not None and conn.close_high >= cycle - CSR_LEAD and conn.open_cycle is not None
         return False, recent
 
     def expected_write_response(self, address, data, strobe):
@@ -602,14 +607,11 @@ class EngineModel:
             return {Resp.OKAY, Resp.SLVERR} if maybe else {Resp.SLVERR}
         if kind == "setup":
             c, _ = key
-            conn = self.conns[c]
-            if conn.state == State.CLOSED and not self._may_be_live(conn, self.cycle)[1]:
+            surely, possibly = self._may_be_live(self.conns[c], self.cycle)
+            if not possibly:
                 return {Resp.OKAY}
-            if not conn.live and conn.state != State.CLOSED:
-                # A reset or failed connection is not live, yet not in the state named closed.
-                return {Resp.OKAY, Resp.SLVERR}
-            # A write without strobes to a setup register of an open connection meets two rules.
-            return {Resp.OKAY, Resp.SLVERR} if strobe == 0 else {Resp.SLVERR}
+            # A write without strobes to a setup register of a live connection meets two rules.
+            return {Resp.OKAY, Resp.SLVERR} if strobe == 0 or not surely else {Resp.SLVERR}
         return {Resp.OKAY}
 
     def csr_write(self, cycle, address, data, strobe, resp):
@@ -643,16 +645,10 @@ class EngineModel:
                 self.counter_loose = {}
                 if any(m.state == ACCEPTED and m.end in (None, SENT) for m in self.messages):
                     self.conserved = False
-            elif opcode == Opcode.DRAIN:
+            elif opcode == Opcode.DRAIN and self.conns[c].established:
                 self.drain(c, cycle)
-            elif opcode == Opcode.ABORT:
-                conn = self.conns[c]
-                if conn.live:
-                    self._close(conn, State.CLOSED, cycle, cycle)
-                else:
-                    # The engine had not yet applied the close that the model took first.
-                    conn.state = State.CLOSED
-                    conn.loose.add(ConnReg.STATE)
+            elif opcode == Opcode.ABORT and self.conns[c].live:
+                self._close(self.conns[c], State.CLOSED, cycle, cycle)
 
     def open(self, c, cycle):
         conn = self.conns[c]
@@ -696,11 +692,22 @@ class EngineModel:
         conn.drain_low = None
         self.active()
 
-        # Message in progress on the input
+        # Message in progress on the input, or dropped for its framing in the cycle of the close
         m = self.current
         if self.input_state == "message" and m is not None and m.conn == c and m.generation == conn.generation:
             self._drop(m, Counter.MSG_DROP_CONN, self.cycle)
             self.input_state = "discard"
+            self.close_drop = (m, high)
+        framing = (Counter.MSG_DROP_GAP, Counter.MSG_DROP_SHORT, Counter.MSG_DROP_LONG)
+        for m in conn.messages:
+            if m.state == DROPPED and m.drop_reason in framing and low <= m.drop_cycle <= high:
+                if low == high:
+                    self.counters[m.drop_reason] -= 1
+                    self.count(Counter.MSG_DROP_CONN)
+                    m.drop_reason = Counter.MSG_DROP_CONN
+                else:
+                    self.loosen(m.drop_reason, below=1)
+                    self.loosen(Counter.MSG_DROP_CONN, above=1)
 
         # Messages held, sent or not
         for m in list(conn.buffer) + list(conn.messages):
@@ -867,6 +874,7 @@ class EngineModel:
                 self.input_state = "discard"
                 return
             k = len(m.payload) // BEAT_BYTES
+            m.beats_in += 1
             expected_last = k == m.beats - 1
             m.payload += beat_bytes(data, min(BEAT_BYTES, m.length - BEAT_BYTES * k))
             if expected_last and last:
@@ -879,13 +887,39 @@ class EngineModel:
                 self._drop(m, Counter.MSG_DROP_SHORT, cycle)
                 self.input_state = "idle"
             return
+        if self.input_state == "discard" and self.close_drop is not None:
+            self._after_close_drop(cycle, transfer, last)
         if not transfer:
             return
         if self.input_state == "discard":
             if last:
                 self.input_state = "idle"
+                self.close_drop = None
             return
         self._first_beat(cycle, data, user, last, conn_ready)
+
+    def _after_close_drop(self, cycle, transfer, last):
+        """Beats of a message the model dropped at a close that the engine may apply up to some cycles later."""
+        m, high = self.close_drop
+        if cycle > high:
+            self.close_drop = None
+            return
+        if not transfer:
+            # A gap before the close was applied drops the message for the gap.
+            self.loosen(Counter.MSG_DROP_CONN, below=1)
+            self.loosen(Counter.MSG_DROP_GAP, above=1)
+            self.close_drop = None
+            return
+        m.beats_in += 1
+        if last:
+            self.close_drop = None
+            self.loosen(Counter.MSG_DROP_CONN, below=1)
+            if m.beats_in == m.beats:
+                # The whole message arrived before the close was applied: accepted, then discarded.
+                self.loosen(Counter.MSG_ACCEPTED, above=1)
+                self.loosen(DISCARD_COUNTERS[self.conns[m.conn].state], above=1)
+            else:
+                self.loosen(Counter.MSG_DROP_SHORT, above=1)
 
     def _first_beat(self, cycle, data, user, last, conn_ready):
         length = user & 0x1FF

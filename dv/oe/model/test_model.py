@@ -882,7 +882,12 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.irq_status, 1 << Irq.FAILED)
         self.assertEqual(m.conservation(), 0)
         self.assertEqual(m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)[0], 0x14)
+        # Within a few cycles of the failure the state check of a command may still see the connection live.
+        self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.OKAY, Resp.SLVERR])
+        bench.idle_until(bench.cycle + 5)
         self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.SLVERR])
+        self.assertEqual(m.conns[0].state, State.FAILED)
+        self.assertEqual(bench.write(conn_address(0, ConnReg.SND_START), 7), [Resp.OKAY])
         self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.OKAY])
         self.assertEqual(m.conns[0].generation, 2)
         self.assertClean(bench)
@@ -1111,9 +1116,52 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.SLVERR])
         self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.OKAY])
         self.assertEqual(m.conns[0].state, State.CLOSED)
+        bench.idle_until(bench.cycle + 5)
         self.assertEqual(bench.write(conn_address(0, ConnReg.SND_START), 5), [Resp.OKAY])
         self.assertEqual(bench.command(Opcode.OPEN, 0), [Resp.OKAY])
         self.assertEqual((m.conns[0].generation, m.conns[0].snd_una), (2, 5))
+        self.assertClean(bench)
+
+    def test_command_meeting_a_close_of_its_own(self):
+        # An RST closes the connection in one of cycles L + 1 to L + 8, so an ABORT answered in L + 2 may be taken
+        # as live (OKAY, no effect) or not (SLVERR), and the connection stays reset.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 30)
+        last = bench.ack(0, SND_START, flags=TCP_RST)
+        bench.idle_until(last + 2)
+        self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.OKAY, Resp.SLVERR])
+        self.assertEqual(m.conns[0].state, State.RESET)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_RESET], 1)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_ABORT], 0)
+        self.assertEqual(bench.write(conn_address(0, ConnReg.PORTS), 1, 0), [Resp.OKAY, Resp.SLVERR])
+        self.assertClean(bench)
+
+    def test_close_meeting_a_gap_counts_the_close(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        beats = to_beats(bytes(64))
+        bench.step(beat=(beats[0][0], 64, 0))
+        bench.step(write=(Reg.COMMAND, command(Opcode.ABORT, 0), 0xF))
+        self.assertEqual((m.counters[Counter.MSG_DROP_GAP], m.counters[Counter.MSG_DROP_CONN]), (0, 1))
+        self.assertClean(bench)
+
+    def test_beats_after_an_undecided_close(self):
+        # The model drops the message at the RST, but the engine may take its last beat before the close.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        frame = bench.peer_frame(0, RCV_START, SND_START, flags=TCP_RST)
+        beats = to_beats(bytes(32))
+        bench.step(beat=(beats[0][0], 32, 0))
+        m.begin_cycle(bench.cycle)
+        m.rx_frame(bench.cycle - 3, bench.cycle, frame, False)
+        bench.step(beat=(beats[1][0], 0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_DROP_CONN), (0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_ACCEPTED), (0, 1))
+        self.assertEqual(m.counter_range(Counter.MSG_DISCARDED_RESET), (0, 1))
         self.assertClean(bench)
 
     def test_abort_discards_every_message_held(self):
