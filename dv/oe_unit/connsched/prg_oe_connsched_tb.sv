@@ -17,35 +17,44 @@ module prg_oe_connsched_tb
       + LONGEST_HOST_FRAME * CONNECTIONS + 3;
 
   // DUT PORTS
-  logic           clk;
-  logic           rst_n;
-  msg_head_t      head              [CONNECTIONS];
-  verdict_state_e verdict_state     [   VERDICTS];
-  conn_view_t     conn_view         [CONNECTIONS];
-  logic           end_valid;
-  msg_end_t       msg_end;
-  logic           host_pending;
-  logic           grant_valid;
-  grant_t         grant;
-  logic           grant_ready;
-  logic           grant_event_valid;
-  grant_event_t   grant_event;
-  logic           discard_valid;
-  discard_t       discard;
-  logic           rollback_valid;
-  rollback_t      rollback;
-  logic           frame_done_valid;
-  frame_done_t    frame_done;
-  sched_events_t  sched_events;
-  logic           open_valid;
-  open_t          open_command;
-  logic           summary_valid;
-  seg_summary_t   summary;
-  logic           release_valid;
-  ack_release_t   release_bytes;
-  logic           decision_valid;
-  rx_decision_t   decision;
-  conn_events_t   conn_events;
+  logic                             clk;
+  logic                             rst_n;
+  msg_head_t                        head              [CONNECTIONS];
+  verdict_state_e                   verdict_state     [   VERDICTS];
+  conn_view_t                       conn_view         [CONNECTIONS];
+  logic                             end_valid;
+  msg_end_t                         msg_end;
+  logic                             host_pending;
+  logic                             grant_valid;
+  grant_t                           grant;
+  logic                             grant_ready;
+  logic                             grant_event_valid;
+  grant_event_t                     grant_event;
+  logic                             discard_valid;
+  discard_t                         discard;
+  logic                             rollback_valid;
+  rollback_t                        rollback;
+  logic                             frame_done_valid;
+  frame_done_t                      frame_done;
+  sched_events_t                    sched_events;
+  logic                             open_valid;
+  conn_command_t                    open_command;
+  timer_config_t                    timer_config;
+  logic           [     TIME_W-1:0] time_count;
+  conn_setup_t                      conn_setup        [CONNECTIONS];
+  logic           [CONNECTIONS-1:0] txbuf_empty;
+  retx_head_t                       retx_head         [CONNECTIONS];
+  logic           [CONNECTIONS-1:0] close;
+  close_reason_e                    close_reason      [CONNECTIONS];
+  logic           [CONNECTIONS-1:0] retransmit_start;
+  logic           [CONNECTIONS-1:0] retransmit_single;
+  logic                             summary_valid;
+  seg_summary_t                     summary;
+  logic                             release_valid;
+  ack_release_t                     release_bytes;
+  logic                             decision_valid;
+  rx_decision_t                     decision;
+  conn_events_t                     conn_events;
 
   prg_oe_sched #(
       .CONNECTIONS(CONNECTIONS)
@@ -53,8 +62,10 @@ module prg_oe_connsched_tb
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_head             (head),
+      .i_retx_head        (retx_head),
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
+      .i_close            (close),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -77,8 +88,13 @@ module prg_oe_connsched_tb
   ) u_conn (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_open_valid       (open_valid),
-      .i_open             (open_command),
+      .i_command_valid    (open_valid),
+      .i_command          (open_command),
+      .i_timer_config     (timer_config),
+      .i_time             (time_count),
+      .i_conn_setup       (conn_setup),
+      .i_txbuf_empty      (txbuf_empty),
+      .i_head             (head),
       .i_grant_event_valid(grant_event_valid),
       .i_grant_event      (grant_event),
       .i_rollback_valid   (rollback_valid),
@@ -88,6 +104,10 @@ module prg_oe_connsched_tb
       .i_summary_valid    (summary_valid),
       .i_summary          (summary),
       .o_conn_view        (conn_view),
+      .o_retransmit_start (retransmit_start),
+      .o_retransmit_single(retransmit_single),
+      .o_close            (close),
+      .o_close_reason     (close_reason),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -97,6 +117,32 @@ module prg_oe_connsched_tb
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // The timers never run out within a test, nothing is resent, and the send buffer is never
+  // reported empty, so no connection closes. The table's own testbench covers those rules.
+  localparam int RCV_WINDOW = 2048;
+
+  assign timer_config = '{timeout: '1, backoff_limit: '0, retry_limit: '1};
+  assign txbuf_empty  = '0;
+
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_stubs
+    assign retx_head[conn] = '0;
+    assign conn_setup[conn] = '{
+            remote_mac: '0,
+            remote_ip: '0,
+            local_port: '0,
+            remote_port: '0,
+            rcv_window: WINDOW_W'(RCV_WINDOW)
+        };
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_count <= '0;
+    end else begin
+      time_count <= time_count + 1'b1;
+    end
+  end
 
   // MODEL
   // Each message keeps its plan (end event, verdict) and its progress. A connection keeps its
@@ -141,6 +187,8 @@ module prg_oe_connsched_tb
     logic [31:0] wl2;
     int          scale;
     bit          pending;
+    bit          fin;
+    int          dup_count;
     int          spec_frame;    // message of the unresolved speculative frame, or -1
     int          part_frame;    // message granted before its end event, or -1
     int          in_flight;     // frames granted and not yet ended
@@ -167,6 +215,9 @@ module prg_oe_connsched_tb
     bit           pending;
     bit           release_valid;
     ack_release_t release_value;
+    bit           challenge;
+    bit           fin;
+    bit           dup;
   } segment_effect_t;
 
   message_t messages[MAX_MESSAGES];
@@ -394,6 +445,11 @@ module prg_oe_connsched_tb
       model[conn].wl2 = open_command.snd_nxt;
       model[conn].scale = int'(open_command.snd_scale);
       model[conn].pending = 1'b0;
+      model[conn].fin = 1'b0;
+      model[conn].dup_count = 0;
+      // The scheduler reloads its room register after an OPEN, as after a grant, once the
+      // view shows the new generation
+      gnt_event_at[conn] = now;
     end
 
     // Grant, head taken
@@ -519,8 +575,7 @@ module prg_oe_connsched_tb
   // writes, the release and the ACK count by two.
   task automatic apply_summary(conn_model_t old);
     int conn = int'(summary.conn);
-    bit good = summary.checksum_ok && summary.fcs_ok && !summary.flags[TCP_SYN]
-        && !summary.flags[TCP_RST] && old.established;
+    bit good = summary.checksum_ok && summary.fcs_ok && old.established;
     bit has_ack = summary.flags[TCP_ACK];
     bit ack_above = has_ack && diff(summary.ack, old.nxt) > 0;
     int payload = int'(summary.payload_length);
@@ -538,6 +593,22 @@ module prg_oe_connsched_tb
     arriving.valid = 1'b1;
     arriving.conn = conn;
     arriving.fields = old;
+
+    // RST and SYN: a challenge ACK within the window, no other step
+    if (summary.flags[TCP_RST]) begin
+      logic [31:0] ahead = summary.seq - old.rcv;
+      if (ahead == 0) fail("the bench sent a RST at rcv_nxt");
+      if (ahead != 0 && ahead < RCV_WINDOW) begin
+        arriving.pending   = 1'b1;
+        arriving.challenge = 1'b1;
+      end
+      return;
+    end
+    if (summary.flags[TCP_SYN]) begin
+      arriving.pending   = 1'b1;
+      arriving.challenge = 1'b1;
+      return;
+    end
 
     // ACK and window
     if (ack_above) begin
@@ -563,16 +634,27 @@ module prg_oe_connsched_tb
       count_window_updates++;
     end
 
-    // Data
+    // Duplicate ACK: nothing new, the same window, data outstanding
+    arriving.dup = has_ack && !summary.flags[TCP_FIN] && payload == 0 && summary.ack == old.una
+        && (32'(summary.window) << old.scale) == old.wnd && old.una != old.nxt;
+
+    // Data, and a FIN that follows it in order; nothing is delivered after a FIN
     if (payload == 0) begin
-      if (start != 0) arriving.pending = 1'b1;
+      if (start != 0) begin
+        arriving.pending = 1'b1;
+      end else if (summary.flags[TCP_FIN] && !old.fin) begin
+        arriving.pending = 1'b1;
+        arriving.fin = 1'b1;
+        arriving.fields.rcv = old.rcv + 1;
+      end
       return;
     end
     arriving.pending = 1'b1;
     if (!summary.stored) return;
     if (start == 0) begin
-      deliver = 1'b1;
+      deliver = !old.fin;
     end else if (start < 0 && start + payload > 0) begin
+      if (old.fin) return;
       deliver = 1'b1;
       trimmed = 1'b1;
       expected_decision.skip = PAYLOAD_LENGTH_W'(-start);
@@ -586,7 +668,8 @@ module prg_oe_connsched_tb
       count_out_of_order++;
     end
     if (deliver) begin
-      arriving.fields.rcv = summary.seq + 32'(payload);
+      arriving.fin = summary.flags[TCP_FIN];
+      arriving.fields.rcv = summary.seq + 32'(payload) + 32'(arriving.fin);
       expected_decision.deliver = 1'b1;
       expected_conn_events.delivered = 1'b1;
       expected_conn_events.trimmed = trimmed;
@@ -604,6 +687,16 @@ module prg_oe_connsched_tb
     model[conn].wl2 = effect.fields.wl2;
     model[conn].rcv = effect.fields.rcv;
     if (effect.pending) model[conn].pending = 1'b1;
+    if (effect.fin) model[conn].fin = 1'b1;
+    expected_conn_events.fin = effect.fin;
+    expected_conn_events.challenge = effect.challenge;
+    expected_conn_events.dup_ack = effect.dup;
+    if (effect.release_valid) begin
+      model[conn].dup_count = 0;
+    end else if (effect.dup) begin
+      expected_conn_events.fast_retransmit = model[conn].dup_count == 2;
+      if (model[conn].dup_count < 3) model[conn].dup_count++;
+    end
     if (effect.release_valid) begin
       expect_release = 1'b1;
       expected_release = effect.release_value;
@@ -1127,6 +1220,8 @@ module prg_oe_connsched_tb
     if (chance(3)) flags |= 8'(1 << TCP_SYN);
     if (chance(3)) flags |= 8'(1 << TCP_RST);
     if (chance(10)) flags |= 8'(1 << TCP_FIN) | 8'(1 << TCP_PSH);
+    // A RST at rcv_nxt would reset the connection, which this bench leaves to the table's own
+    if (flags[TCP_RST]) seq = view.rcv + 32'($urandom_range(1, 2 * RCV_WINDOW));
     send_summary(conn, seq, ack, window_bytes >> view.scale, flags, payload, !chance(4), !chance(3),
                  !chance(6));
   endtask
@@ -1696,7 +1791,7 @@ module prg_oe_connsched_tb
   endtask
 
   // Every receive outcome (in order, trimmed, old, out of order, empty, keepalive, dropped
-  // for room, errors, SYN and RST), with rcv_nxt across the wrap
+  // for room, errors, a RST outside the window and a SYN), with rcv_nxt across the wrap
   task automatic test_receive_table();
     int conn = 5 % CONNECTIONS;
     logic [31:0] rcv;
@@ -1752,14 +1847,18 @@ module prg_oe_connsched_tb
     steps(2);
     send_summary(conn, rcv, model[conn].nxt, 4096, FLAGS_ACK, 40, 1'b1, 1'b0, 1'b1);
     steps(2);
+    send_summary(conn, rcv - 1, model[conn].nxt, 4096, FLAGS_ACK | 8'(1 << TCP_RST), 40, 1'b1, 1'b1,
+                 1'b1);
+    steps(2);
+    expect_equal("rcv_nxt after bad segments and a RST outside the window", offset(
+                 model[conn].rcv, rcv), 0);
+    expect_equal("pending ACK after bad segments and a RST outside the window", model[conn].pending,
+                 0);
     send_summary(conn, rcv, model[conn].nxt, 4096, FLAGS_ACK | 8'(1 << TCP_SYN), 40, 1'b1, 1'b1,
                  1'b1);
     steps(2);
-    send_summary(conn, rcv, model[conn].nxt, 4096, FLAGS_ACK | 8'(1 << TCP_RST), 40, 1'b1, 1'b1,
-                 1'b1);
-    steps(2);
-    expect_equal("rcv_nxt after bad and SYN or RST segments", offset(model[conn].rcv, rcv), 0);
-    expect_equal("pending ACK after bad and SYN or RST segments", model[conn].pending, 0);
+    expect_equal("rcv_nxt after a SYN", offset(model[conn].rcv, rcv), 0);
+    expect_equal("pending ACK after a SYN", model[conn].pending, 1);
     expect_equal("delivered segments", count_deliver - delivered_before, 2);
     expect_equal("trimmed segments", count_trim - trimmed_before, 1);
     expect_equal("old segments", count_old - old_before, 1);

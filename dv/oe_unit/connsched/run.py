@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import re
 import subprocess
 import sys
 import time
@@ -20,6 +21,7 @@ CONFIGS = {
 BUILD_ARGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
 TEST_TIMEOUT = 900
+RESULT = re.compile(r"^(small|default|large) +(\w+) +(pass|FAIL|not run)$", re.MULTILINE)
 
 
 def read_known_issues():
@@ -91,9 +93,29 @@ def main():
                 state = f"known {state}"
             outcome.append((name, test, state, time.time() - start))
 
+    # The connection table alone, in its cocotb testbench
+    if not args.test or "conn" in args.test:
+        command = [sys.executable, str(BENCH_DIR / "test_conn.py"), str(Path(args.build).resolve() / "conn"),
+                   "--rtl", str(rtl), "--seed", str(args.seed)]
+        for name in args.config or []:
+            command += ["--config", name]
+        log = Path(args.build).resolve() / "conn.log"
+        log.parent.mkdir(parents=True, exist_ok=True)
+        start = time.time()
+        with log.open("w") as out:
+            subprocess.run(command, stdout=out, stderr=subprocess.STDOUT)
+        results = RESULT.findall(log.read_text(errors="replace"))
+        if not results:
+            results = [("conn", "cocotb", "FAIL")]
+        for name, test, state in results:
+            outcome.append((name, f"conn.{test}", "pass" if state == "pass" else "FAIL", 0.0))
+        conn_passed = sum(state == "pass" for *_, state in results)
+        conn_failed = len(results) - conn_passed
+        print(f"conn: {conn_passed} passed, {conn_failed} failed in {time.time() - start:.1f} s, see {log}")
+
     print()
     for name, test, state, seconds in outcome:
-        print(f"{name:8} {test:20} {state:12} {seconds:6.1f} s")
+        print(f"{name:8} {test:26} {state:12} {seconds:6.1f} s")
     passed = sum(state == "pass" for *_, state, _ in outcome)
     known_count = sum(state.startswith("known") for *_, state, _ in outcome)
     failed = len(outcome) - passed - known_count
