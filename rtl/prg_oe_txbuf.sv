@@ -1,39 +1,49 @@
-// Send buffer, per-connection message rings with their head views, and release on acknowledgement.
+// Send buffer, per-connection message rings with their heads, retransmission walks and release.
 module prg_oe_txbuf
   import prg_oe_pkg::*;
 #(
     parameter int unsigned CONNECTIONS = 8,
     parameter int unsigned SEND_BUFFER = 4096
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic         [       TIME_W-1:0] i_time,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic          [       TIME_W-1:0] i_time,
     // MESSAGE WRITE
-    input  logic                             i_start_valid,
-    input  msg_start_t                       i_start,
-    input  logic                             i_write_valid,
-    input  logic         [       BEAT_W-1:0] i_write_data,
-    input  logic                             i_end_valid,
-    input  msg_end_t                         i_end,
-    output logic         [  CONNECTIONS-1:0] o_room,
+    input  logic                              i_start_valid,
+    input  msg_start_t                        i_start,
+    input  logic                              i_write_valid,
+    input  logic          [       BEAT_W-1:0] i_write_data,
+    input  logic                              i_end_valid,
+    input  msg_end_t                          i_end,
+    output logic          [  CONNECTIONS-1:0] o_room,
     // HEADS
-    output msg_head_t                        o_head             [CONNECTIONS],
-    input  logic                             i_grant_event_valid,
-    input  grant_event_t                     i_grant_event,
-    input  logic                             i_discard_valid,
-    input  discard_t                         i_discard,
-    input  logic                             i_frame_done_valid,
-    input  frame_done_t                      i_frame_done,
+    output msg_head_t                         o_head             [CONNECTIONS],
+    input  logic                              i_grant_event_valid,
+    input  grant_event_t                      i_grant_event,
+    input  logic                              i_discard_valid,
+    input  discard_t                          i_discard,
+    input  logic                              i_frame_done_valid,
+    input  frame_done_t                       i_frame_done,
     // RELEASE AND OPEN
-    input  logic                             i_release_valid,
-    input  ack_release_t                     i_release,
-    input  logic                             i_open_valid,
-    input  logic         [       CONN_W-1:0] i_open_conn,
+    input  logic                              i_release_valid,
+    input  ack_release_t                      i_release,
+    input  logic                              i_open_valid,
+    input  logic          [       CONN_W-1:0] i_open_conn,
+    input  logic          [        SEQ_W-1:0] i_open_seq,
+    // RETRANSMISSION AND CLOSE
+    input  conn_view_t                        i_conn_view        [CONNECTIONS],
+    input  logic          [  CONNECTIONS-1:0] i_close,
+    input  close_reason_e                     i_close_reason     [CONNECTIONS],
+    input  logic          [  CONNECTIONS-1:0] i_retransmit_start,
+    input  logic          [  CONNECTIONS-1:0] i_retransmit_single,
+    output retx_head_t                        o_retx_head        [CONNECTIONS],
+    output logic          [  CONNECTIONS-1:0] o_empty,
+    output txbuf_events_t                     o_events,
     // PAYLOAD READ
-    input  logic                             i_read_valid,
-    input  logic         [       CONN_W-1:0] i_read_conn,
-    input  logic         [WORD_OFFSET_W-1:0] i_read_word,
-    output logic         [       BEAT_W-1:0] o_read_data
+    input  logic                              i_read_valid,
+    input  logic          [       CONN_W-1:0] i_read_conn,
+    input  logic          [WORD_OFFSET_W-1:0] i_read_word,
+    output logic          [       BEAT_W-1:0] o_read_data
 );
 
   localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
@@ -46,6 +56,8 @@ module prg_oe_txbuf
   localparam int unsigned QUEUE_DEPTH = 3;  // lengths fetched ahead of the release pointer
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned AGE_TICK_W = 8;  // descriptor ages are counted in ticks of 256 cycles
+  localparam int unsigned FLIGHT_W = 3;  // retransmission frames of one connection in flight
+  localparam int unsigned DISCARD_W = DESC_INDEX_W + 1;
 
   // TYPES
   typedef struct packed {
@@ -77,6 +89,23 @@ module prg_oe_txbuf
     HEAD_LOADING = 2'd2,  // descriptor read in flight
     HEAD_VALID   = 2'd3
   } head_state_e;
+
+  // Descriptor fields a retransmission needs
+  typedef struct packed {
+    logic [REGION_W-1:0]     word_offset;
+    logic [LENGTH_W-1:0]     length;
+    logic [SUM_W-1:0]        sum;
+    logic                    dropped;
+    logic [GENERATION_W-1:0] generation;
+  } candidate_t;
+
+  typedef enum logic [2:0] {
+    WALK_IDLE    = 3'd0,
+    WALK_NEED    = 3'd1,  // descriptor at the cursor must be read
+    WALK_LOADING = 3'd2,  // descriptor read in flight
+    WALK_CHECK   = 3'd3,  // descriptor and its sequence range held for the compares
+    WALK_SHOW    = 3'd4   // retransmission head presented
+  } walk_state_e;
 
   typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
@@ -127,6 +156,22 @@ module prg_oe_txbuf
     return index;
   endfunction
 
+  // Modulo 2^32 order: a is before b
+  function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
+
+  function automatic logic [CONN_W:0] count_ones(input conn_mask_t bits);
+    logic [CONN_W:0] total;
+    total = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      total += (CONN_W + 1)'(bits[conn]);
+    end
+    return total;
+  endfunction
+
   // SHARED STATE
   current_t current_r;
   logic current_valid_r;  // message in progress whose descriptor is still wanted
@@ -141,6 +186,9 @@ module prg_oe_txbuf
   logic [CONN_BITS-1:0] load_conn_r;
   logic load_old_r;
   conn_mask_t load_last_r;
+  conn_mask_t walk_last_r;
+  logic head_turn_r;  // a head refill goes before a walk read if both wait
+  logic current_void_r;  // the message in progress was discarded before its end
   logic fetch_valid_r;
   logic [CONN_BITS-1:0] fetch_conn_r;
   conn_mask_t fetch_last_r;
@@ -160,6 +208,15 @@ module prg_oe_txbuf
   conn_mask_t load_grant;
   conn_mask_t fetch_request;
   conn_mask_t fetch_grant;
+  logic [DESC_INDEX_W-1:0] walk_target[CONNECTIONS];
+  conn_mask_t walk_request;
+  conn_mask_t walk_grant;
+  conn_mask_t discard_of_current;
+  conn_mask_t acked;
+  conn_mask_t pending;
+  conn_mask_t pending_pick;
+  logic [DISCARD_W-1:0] pending_count[CONNECTIONS];
+  close_reason_e pending_reason[CONNECTIONS];
 
   // RAM read data
   descriptor_t load_data;
@@ -170,15 +227,20 @@ module prg_oe_txbuf
   logic [CONN_BITS-1:0] end_conn;
   logic take_valid;
   logic done_valid;
+  logic retx_take_valid;
+  logic retx_done_valid;
   logic tick;
 
   assign start_conn = CONN_BITS'(i_start.conn);
   assign end_conn = current_r.conn;
   assign take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE;
   assign done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE;
+  assign retx_take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_RETRANSMIT;
+  assign retx_done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_RETRANSMIT;
   assign tick = i_time[AGE_TICK_W-1:0] == '1;
 
   conn_mask_t open_mask;
+  conn_mask_t empty_mask;  // rings emptied at the end of this cycle
 
   always_comb begin
     open_mask = '0;
@@ -186,6 +248,8 @@ module prg_oe_txbuf
       open_mask[CONN_BITS'(i_open_conn)] = 1'b1;
     end
   end
+
+  assign empty_mask = open_mask | i_close;
 
   // MESSAGE IN PROGRESS
   // The descriptor is written to the RAM once, at the message end, so the push and the end
@@ -220,9 +284,18 @@ module prg_oe_txbuf
         current_valid_r  <= 1'b0;
         current_active_r <= 1'b0;
       end
-      if (i_open_valid && CONN_BITS'(i_open_conn) == current_r.conn) begin
+      if (empty_mask[current_r.conn]) begin
         current_valid_r <= 1'b0;
       end
+    end
+  end
+
+  // A message discarded before its end is never held, whatever its end reports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start_valid) begin
+      current_void_r <= 1'b0;
+    end else if (discard_of_current != '0) begin
+      current_void_r <= 1'b1;
     end
   end
 
@@ -307,29 +380,50 @@ module prg_oe_txbuf
     end_descriptor.dropped = !i_end.ok;
   end
 
+  logic [CONN_BITS-1:0] walk_conn;
+  logic [CONN_BITS-1:0] read_conn;
+  logic [DESC_INDEX_W-1:0] read_desc;
+
   assign load_conn = onehot_index(load_grant);
+  assign walk_conn = onehot_index(walk_grant);
+  assign read_conn = (load_grant != '0) ? load_conn : walk_conn;
+  assign read_desc = (load_grant != '0) ? granted_desc(
+      load_grant, load_target
+  ) : granted_desc(
+      walk_grant, walk_target
+  );
 
   prg_ram_1r1w #(
       .DEPTH(CONNECTIONS * DESCRIPTORS),
       .WIDTH($bits(descriptor_t))
   ) u_descriptors (
       .i_clk          (i_clk),
-      .i_read         (load_grant != '0),
-      .i_read_address ({load_conn, granted_desc(load_grant, load_target)}),
+      .i_read         ((load_grant | walk_grant) != '0),
+      .i_read_address ({read_conn, read_desc}),
       .o_rdata        (load_data),
       .i_write        (i_end_valid && current_valid_r),
       .i_write_address({end_conn, current_r.desc}),
       .i_wdata        (end_descriptor)
   );
 
-  // HEAD LOAD SELECT
+  // DESCRIPTOR READ SELECT
   // A refill after a take goes first, so the next head of that connection is never held up by
-  // refills of other connections.
+  // refills of other connections. Other refills and walk reads take turns while both wait.
+  logic load_urgent_any;
+  logic load_turn;
+
+  assign load_urgent_any = (load_request & load_urgent) != '0;
+  assign load_turn = load_request != '0 && (walk_request == '0 || head_turn_r);
+
   always_comb begin
-    if ((load_request & load_urgent) != '0) begin
+    load_grant = '0;
+    walk_grant = '0;
+    if (load_urgent_any) begin
       load_grant = lowest_request(load_request & load_urgent);
-    end else begin
+    end else if (load_turn) begin
       load_grant = round_robin(load_request, load_last_r);
+    end else begin
+      walk_grant = round_robin(walk_request, walk_last_r);
     end
   end
 
@@ -337,10 +431,18 @@ module prg_oe_txbuf
     if (!i_rst_n) begin
       load_valid_r <= 1'b0;
       load_last_r  <= '0;
+      walk_last_r  <= '0;
+      head_turn_r  <= 1'b0;
     end else begin
       load_valid_r <= load_grant != '0;
       if (load_grant != '0) begin
         load_last_r <= load_grant;
+      end
+      if (walk_grant != '0) begin
+        walk_last_r <= walk_grant;
+        head_turn_r <= 1'b1;
+      end else if (!load_urgent_any && load_turn) begin
+        head_turn_r <= 1'b0;
       end
     end
   end
@@ -377,7 +479,7 @@ module prg_oe_txbuf
       fetch_valid_r <= 1'b0;
       fetch_last_r  <= '0;
     end else begin
-      fetch_valid_r <= (fetch_grant & ~open_mask) != '0;
+      fetch_valid_r <= (fetch_grant & ~empty_mask) != '0;
       if (fetch_grant != '0) begin
         fetch_last_r <= fetch_grant;
       end
@@ -409,9 +511,20 @@ module prg_oe_txbuf
     logic [QUEUE_COUNT_W-1:0] queue_count_r;
     logic [RING_W-1:0] old_count_r;  // descriptors from the release pointer pushed two ticks ago
     logic [RING_W-1:0] recent_count_r;  // the same, one tick ago
+    logic closed_r;  // closed since the last open, so late events of the connection are ignored
+    logic [SEQ_W-1:0] release_seq_r;
+    logic [RING_W-1:0] accepted_r;  // held messages that ended ok and were not discarded
+    logic [FLIGHT_W-1:0] flight_r;  // retransmission frames between grant and end
+    logic pending_r;
+    logic [DISCARD_W-1:0] pending_count_r;
+    close_reason_e pending_reason_r;
+    logic acked_r;
+    logic empty_r;
 
     // Events of this connection
     logic open_here;
+    logic close_here;
+    logic empty_here;
     logic start_here;
     logic end_here;
     logic take_here;
@@ -423,17 +536,25 @@ module prg_oe_txbuf
     logic load_here;
     logic fetch_here;
     logic fetched_here;
+    logic retx_take_here;
+    logic retx_done_here;
 
     assign open_here = i_open_valid && i_open_conn == CONN_W'(conn);
+    assign close_here = i_close[conn];
+    assign empty_here = open_here || close_here;
     assign start_here = i_start_valid && start_conn == CONN_BITS'(conn);
     assign end_here = i_end_valid && current_valid_r && end_conn == CONN_BITS'(conn);
-    assign take_here = take_valid && i_grant_event.conn == CONN_W'(conn);
-    assign discard_here = i_discard_valid && i_discard.conn == CONN_W'(conn);
+    assign take_here = take_valid && i_grant_event.conn == CONN_W'(conn) && !closed_r;
+    assign discard_here = i_discard_valid && i_discard.conn == CONN_W'(conn)
+        && i_discard.generation == generation_r && !closed_r;
     assign done_here = done_valid && i_frame_done.conn == CONN_W'(conn)
-        && i_frame_done.generation == generation_r;
+        && i_frame_done.generation == generation_r && !closed_r;
+    assign retx_take_here = retx_take_valid && i_grant_event.conn == CONN_W'(conn) && !closed_r;
+    assign retx_done_here = retx_done_valid && i_frame_done.conn == CONN_W'(conn)
+        && i_frame_done.generation == generation_r && !closed_r;
     assign restore_here = done_here && !i_frame_done.good && !i_frame_done.dropped;
     assign abandon_here = done_here && !i_frame_done.good && i_frame_done.dropped;
-    assign release_in_here = i_release_valid && i_release.conn == CONN_W'(conn);
+    assign release_in_here = i_release_valid && i_release.conn == CONN_W'(conn) && !closed_r;
     assign load_here = load_grant[conn];
     assign fetch_here = fetch_grant[conn];
     assign fetched_here = fetch_valid_r && fetch_conn_r == CONN_BITS'(conn);
@@ -471,7 +592,7 @@ module prg_oe_txbuf
 
     always_comb begin
       state_nxt = state_r;
-      if (open_here) begin
+      if (empty_here) begin
         state_nxt = HEAD_EMPTY;
       end else if (restore_here) begin
         state_nxt = HEAD_NEED;
@@ -561,15 +682,27 @@ module prg_oe_txbuf
     // RELEASE WALK
     // The message at the release pointer goes when it is void or the acknowledged bytes cover
     // it. Unsent and in-flight messages are never covered, because acknowledged bytes never
-    // pass the good frame ends.
+    // pass the good frame ends. Nothing goes while a retransmission frame of the connection
+    // may still read the buffer, from the presented head that a grant may be taking to the
+    // frame's end.
     logic release_now;
     logic release_void;
+    logic release_held;
     logic [LENGTH_W-1:0] release_length;
+    logic [RING_W-1:0] release_nxt;
+    logic [SEQ_W-1:0] release_seq_nxt;
+    walk_state_e walk_state_r;
+    logic [RING_W-1:0] cursor_r;
 
     assign release_length = queue_r[0];
     assign release_void = void_r[DESC_INDEX_W'(release_r)];
-    assign release_now = queue_count_r != '0
+    assign release_held = flight_r != '0 || retx_take_here
+        || (walk_state_r == WALK_SHOW && cursor_r == release_r);
+    assign release_now = queue_count_r != '0 && !release_held
         && (release_void || credit_r >= ACKED_W'(release_length));
+    assign release_nxt = release_r + RING_W'(release_now);
+    assign release_seq_nxt = (release_now && !release_void)
+        ? release_seq_r + SEQ_W'(release_length) : release_seq_r;
 
     logic [RING_W-1:0] fetched_ahead;
 
@@ -621,7 +754,7 @@ module prg_oe_txbuf
 
     // POINTERS AND COUNTS
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || open_here) begin
+      if (!i_rst_n || empty_here) begin
         push_r         <= '0;
         send_r         <= '0;
         release_r      <= '0;
@@ -680,6 +813,231 @@ module prg_oe_txbuf
         generation_r <= generation_r + 1'b1;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        closed_r <= 1'b0;
+      end else if (open_here) begin
+        closed_r <= 1'b0;
+      end else if (close_here) begin
+        closed_r <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        release_seq_r <= '0;
+      end else if (open_here) begin
+        release_seq_r <= i_open_seq;
+      end else begin
+        release_seq_r <= release_seq_nxt;
+      end
+    end
+
+    // ACCEPTED MESSAGES HELD
+    // Counted here so that a close knows how many it discards without walking the ring.
+    logic accept_here;
+    logic cancel_here;
+    logic [RING_W-1:0] accepted_nxt;
+
+    assign discard_of_current[conn] = discard_here && head_valid && !head_r.complete;
+    assign accept_here = end_here && i_end.ok && !current_void_r && !discard_of_current[conn];
+    assign cancel_here = discard_here && head_valid && head_r.complete && !head_r.fields.dropped;
+    assign accepted_nxt = accepted_r + RING_W'(accept_here) - RING_W'(cancel_here)
+        - RING_W'(release_now && !release_void);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || empty_here) begin
+        accepted_r <= '0;
+      end else begin
+        accepted_r <= accepted_nxt;
+      end
+    end
+
+    // CLOSE DISCARDS
+    // Several connections can close in one cycle, so each keeps its count until it is sent.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_r <= 1'b0;
+      end else if (close_here) begin
+        pending_r <= accepted_nxt != '0;
+      end else if (pending_pick[conn]) begin
+        pending_r <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (close_here) begin
+        pending_count_r  <= DISCARD_W'(accepted_nxt);
+        pending_reason_r <= i_close_reason[conn];
+      end
+    end
+
+    assign pending[conn] = pending_r;
+    assign pending_count[conn] = pending_count_r;
+    assign pending_reason[conn] = pending_reason_r;
+
+    // RETRANSMISSION FRAMES IN FLIGHT
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || empty_here) begin
+        flight_r <= '0;
+      end else begin
+        flight_r <= flight_r + FLIGHT_W'(retx_take_here) - FLIGHT_W'(retx_done_here);
+      end
+    end
+
+    // RETRANSMISSION WALK
+    // The descriptor holds no sequence number, so the walk carries the sequence number of the
+    // message at its cursor and adds the length of every non-void message it passes. A message
+    // below the limit has ended good, so its descriptor is written and its length is right.
+    // Messages from the limit on, in flight or unsent, stop the walk before their length is used.
+    logic [SEQ_W-1:0] cursor_seq_r;
+    logic [SEQ_W-1:0] limit_r;
+    logic [SEQ_W-1:0] candidate_end_r;
+    logic candidate_void_r;
+    candidate_t candidate_r;
+    logic shown_r;
+    logic walk_at_end;
+    logic cursor_is_current;
+    logic covered;
+    logic beyond_limit;
+    walk_state_e walk_state_nxt;
+    logic [RING_W-1:0] cursor_nxt;
+    logic [SEQ_W-1:0] cursor_seq_nxt;
+
+    assign cursor_is_current = current_valid_r && current_r.conn == CONN_BITS'(conn)
+        && current_r.desc == DESC_INDEX_W'(cursor_r);
+    assign walk_at_end = cursor_r == send_r || cursor_is_current
+        || (restored_r && restored_desc_r == DESC_INDEX_W'(cursor_r));
+    assign covered = !seq_before(i_conn_view[conn].snd_una, candidate_end_r);
+    assign beyond_limit = !seq_before(cursor_seq_r, limit_r);
+
+    candidate_t candidate_load;
+
+    always_comb begin
+      candidate_load.word_offset = load_data.word_offset;
+      candidate_load.length      = load_data.length;
+      candidate_load.sum         = load_data.sum;
+      candidate_load.dropped     = load_data.dropped;
+      candidate_load.generation  = load_data.generation;
+    end
+
+    assign walk_request[conn] = walk_state_r == WALK_NEED && !walk_at_end;
+    assign walk_target[conn]  = DESC_INDEX_W'(cursor_r);
+
+    always_comb begin
+      walk_state_nxt = walk_state_r;
+      cursor_nxt = cursor_r;
+      cursor_seq_nxt = cursor_seq_r;
+      case (walk_state_r)
+        WALK_NEED: begin
+          if (walk_at_end) begin
+            walk_state_nxt = WALK_IDLE;
+          end else if (walk_grant[conn]) begin
+            walk_state_nxt = WALK_LOADING;
+          end
+        end
+        WALK_LOADING: walk_state_nxt = WALK_CHECK;
+        WALK_CHECK: begin
+          if (candidate_void_r) begin
+            walk_state_nxt = WALK_NEED;
+            cursor_nxt = cursor_r + 1'b1;
+          end else if (beyond_limit || candidate_r.dropped) begin
+            walk_state_nxt = WALK_IDLE;
+          end else if (covered) begin
+            walk_state_nxt = WALK_NEED;
+            cursor_nxt = cursor_r + 1'b1;
+            cursor_seq_nxt = candidate_end_r;
+          end else begin
+            walk_state_nxt = WALK_SHOW;
+          end
+        end
+        WALK_SHOW: begin
+          if (covered || retx_take_here) begin
+            walk_state_nxt = WALK_NEED;
+            cursor_nxt = cursor_r + 1'b1;
+            cursor_seq_nxt = candidate_end_r;
+          end
+        end
+        default: ;
+      endcase
+
+      // The cursor never falls behind the release pointer.
+      if (release_now && cursor_r == release_r) begin
+        cursor_nxt = release_nxt;
+        cursor_seq_nxt = release_seq_nxt;
+        if (walk_state_r != WALK_IDLE) begin
+          walk_state_nxt = WALK_NEED;
+        end
+      end
+
+      if (i_retransmit_start[conn]) begin
+        walk_state_nxt = WALK_NEED;
+        cursor_nxt = release_nxt;
+        cursor_seq_nxt = release_seq_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || empty_here) begin
+        walk_state_r <= WALK_IDLE;
+        cursor_r     <= '0;
+        shown_r      <= 1'b0;
+      end else begin
+        walk_state_r <= walk_state_nxt;
+        cursor_r     <= cursor_nxt;
+        shown_r      <= walk_state_r == WALK_SHOW;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cursor_seq_r <= '0;
+      end else if (open_here) begin
+        cursor_seq_r <= i_open_seq;
+      end else if (close_here) begin
+        cursor_seq_r <= release_seq_nxt;
+      end else begin
+        cursor_seq_r <= cursor_seq_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_retransmit_start[conn]) begin
+        limit_r <= i_retransmit_single[conn] ? i_conn_view[conn].snd_una + 1'b1
+            : i_conn_view[conn].recover;
+      end
+      if (walk_state_r == WALK_LOADING) begin
+        candidate_r      <= candidate_load;
+        candidate_void_r <= void_r[DESC_INDEX_W'(cursor_r)];
+        candidate_end_r  <= cursor_seq_r + SEQ_W'(load_data.length);
+      end
+    end
+
+    always_comb begin
+      o_retx_head[conn].valid       = walk_state_r == WALK_SHOW;
+      o_retx_head[conn].desc        = DESC_INDEX_W'(cursor_r);
+      o_retx_head[conn].word_offset = WORD_OFFSET_W'(candidate_r.word_offset);
+      o_retx_head[conn].length      = candidate_r.length;
+      o_retx_head[conn].sum         = candidate_r.sum;
+      o_retx_head[conn].seq         = cursor_seq_r;
+      o_retx_head[conn].generation  = candidate_r.generation;
+    end
+
+    // EMPTY AND ACKED
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        acked_r <= 1'b0;
+        empty_r <= 1'b1;
+      end else begin
+        acked_r <= release_now && !release_void;
+        empty_r <= push_r == release_r && !start_here
+            && !(current_active_r && current_r.conn == CONN_BITS'(conn));
+      end
+    end
+
+    assign acked[conn]   = acked_r;
+    assign o_empty[conn] = empty_r;
 
     // VOID MESSAGES
     always_ff @(posedge i_clk) begin
@@ -757,8 +1115,75 @@ module prg_oe_txbuf
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         release_now |-> release_r != send_r
         && !(restored_r && restored_desc_r == DESC_INDEX_W'(release_r)));
+
+    cursor_from_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        RING_W'(cursor_r - release_r) <= RING_W'(send_r - release_r)
+        && (cursor_r != release_r || cursor_seq_r == release_seq_r));
+
+    no_release_in_retransmission :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_now |-> flight_r == '0 && !retx_take_here);
+
+    retransmit_behind_send :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_state_r == WALK_SHOW |-> RING_W'(cursor_r - release_r) < RING_W'(send_r - release_r)
+        && !(restored_r && restored_desc_r == DESC_INDEX_W'(cursor_r)) && !cursor_is_current
+        && !candidate_void_r && !candidate_r.dropped && seq_before(
+        cursor_seq_r, limit_r
+    ));
+
+    retransmit_take_of_shown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        retx_take_here |-> walk_state_r == WALK_SHOW || shown_r);
+
+    flight_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || empty_here)
+        (retx_take_here |-> flight_r != '1) and (retx_done_here |-> flight_r != '0));
+
+    accepted_within_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted_r <= held);
+
+    close_count_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) close_here |-> !pending_r);
 `endif
   end
+
+  // EVENTS
+  // One pending close count goes out per cycle, lowest connection first.
+  logic [DISCARD_W-1:0] pick_count;
+  close_reason_e pick_reason;
+  txbuf_events_t events_r;
+  conn_mask_t acked_bits_r;
+
+  assign pending_pick = lowest_request(pending);
+
+  always_comb begin
+    logic [DISCARD_W-1:0] count;
+    logic [1:0] reason;
+    count  = '0;
+    reason = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      count |= pending_pick[conn] ? pending_count[conn] : '0;
+      reason |= pending_pick[conn] ? pending_reason[conn] : '0;
+    end
+    pick_count  = count;
+    pick_reason = close_reason_e'(reason);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acked_bits_r <= '0;
+      events_r     <= '0;
+    end else begin
+      acked_bits_r            <= acked;
+      events_r.acked          <= count_ones(acked_bits_r);
+      events_r.discarded      <= pick_count;
+      events_r.discard_reason <= pick_reason;
+    end
+  end
+
+  assign o_events = events_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -819,11 +1244,37 @@ module prg_oe_txbuf
 `endif
 
   // Fields that only the other units use
+  logic unused_view;
+
+  always_comb begin
+    unused_view = 1'b0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      unused_view ^= ^{
+        i_conn_view[conn].state,
+        i_conn_view[conn].generation,
+        i_conn_view[conn].snd_gnt,
+        i_conn_view[conn].snd_nxt,
+        i_conn_view[conn].rcv_nxt,
+        i_conn_view[conn].snd_wnd,
+        i_conn_view[conn].pending_ack,
+        i_conn_view[conn].fin_received,
+        i_conn_view[conn].go_back,
+        i_conn_view[conn].probe,
+        i_conn_view[conn].dup_count,
+        i_conn_view[conn].retries,
+        i_conn_view[conn].backoff,
+        i_conn_view[conn].timer_running,
+        i_conn_view[conn].timer_ticks
+      };
+    end
+  end
+
   logic unused_inputs;
   assign unused_inputs = ^{
     i_discard.spec,
     i_discard.vidx,
     i_discard.dropped,
+    i_discard.late,
     i_frame_done.length,
     i_frame_done.late,
     i_frame_done.spec,
