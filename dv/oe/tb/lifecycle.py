@@ -130,6 +130,8 @@ def fresh_peer(env, c):
         conf.snd_start, conf.rcv_start, conf.window, conf.scale, conf.rcv_window,
     )
     env.peer.add(conn)
+    # The app stream of the new generation is compared with the fresh peer's stream from its start.
+    env.app_bytes.pop(c, None)
     return conn
 
 
@@ -234,6 +236,13 @@ class FrameTap:
 
 def sequence_after(start, length):
     return (start + length) & MASK32
+
+
+def describe_frames(frames):
+    return [
+        (f[0], f[2], f"seq {f[3].seq:#010x} ack {f[3].ack:#010x} {f[3].payload_length} bytes" if f[3] else "other", f[4])
+        for f in frames
+    ]
 
 
 def irq_bits(*bits):

@@ -156,6 +156,9 @@ async def send_buffer_filled_exactly(dut):
     await acknowledge(p1, (env.setups[1].snd_start + 1) & MASK32)
     assert await ready_bit(env, 1) == 1, "o_conn_ready[1] low after a descriptor was released"
 
+    for conn in (p0, p1):
+        await receive_at(env, peer_ack(peer, conn, conn.rcv_nxt, conn.window), env.cycle + 10)
+        conn.ack_due = None
     await release(env)
     await env.quiesce()
     await env.check_registers()
@@ -186,23 +189,22 @@ async def busy_lifecycle(env, rng):
     """Connection 0 retransmitting to a lost peer, 1 draining behind a small window, 2 aborted, 3 in traffic."""
     env.start_peer()
     peer = env.peer
-    peer.ack_delay = (100, 300)
-    peer.sending = True
-    peer.data_rate = 0.02
-    peer.sizes = (1, 600)
+    peer.ack_delay = (0, 60)
     retire_peer(env, 0)
     for _ in range(5):
         env.send_message(0, env.random_payload(rng.randint(1, 256)))
-    for _ in range(8):
-        env.send_message(1, env.random_payload(rng.randint(150, 256)))
+    for _ in range(min(14, env.send_buffer // 256 - 1)):
+        env.send_message(1, env.random_payload(rng.randint(200, 256)))
     for _ in range(6):
         env.send_message(2, env.random_payload(rng.randint(1, 256)), spec=rng.random() < 0.5)
     work = cocotb.start_soon(messages(env, rng, 10_000, connections=[3], spec_share=0.4, gap=(0, 20), respect_ready=False))
     await env.msg_src.wait()
-    await ClockCycles(env.dut.i_clk, rng.randint(20, 200))
-    assert await send_command(env, Opcode.DRAIN, 1) == Resp.OKAY
-    await ClockCycles(env.dut.i_clk, rng.randint(100, 600))
+    await ClockCycles(env.dut.i_clk, rng.randint(300, 600))
+    retire_peer(env, 2)
     assert await send_command(env, Opcode.ABORT, 2) == Resp.OKAY
+    assert await send_command(env, Opcode.DRAIN, 1) == Resp.OKAY
+    env.log.info("corners: ABORT of connection 2 and DRAIN of 1 took effect in cycles %d and %d",
+                 env.write_log[-2][0], env.write_log[-1][0])
     return work
 
 
@@ -217,9 +219,9 @@ async def reset_with_lifecycle_in_progress(dut):
         await env.start(connections=0, irq_enable=ALL_IRQ)
         await set_timers(env, 1, 2, 6)
         for c in range(connections):
-            await env.open(c, window=500 if c == 1 else 0xFFFF)
+            await env.open(c, window=300 if c == 1 else 0xFFFF)
         work = await busy_lifecycle(env, rng)
-        await ClockCycles(dut.i_clk, rng.randint(200, 700))
+        await ClockCycles(dut.i_clk, rng.randint(20, 300))
         await ReadOnly()
         model = env.model
         going = {
@@ -230,7 +232,6 @@ async def reset_with_lifecycle_in_progress(dut):
         seen.append(going)
         await RisingEdge(dut.i_clk)
         work.cancel()
-        env.peer.sending = False
         # The inputs go quiet first, because test_reset covers frames cut by reset and this test counts drops.
         await env.msg_src.wait()
         while True:

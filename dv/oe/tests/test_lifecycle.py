@@ -6,6 +6,7 @@ from model.packets import MASK32
 from model.registers import ConnReg, Counter, Irq, Opcode, Reg, Resp, State, conn_address
 from tb.env import Env, budget_ns
 from tb.lifecycle import (
+    describe_frames,
     FrameTap,
     IrqWatch,
     MacStall,
@@ -383,7 +384,6 @@ async def reopen_ignores_old_generation(dut):
         assert resp == Resp.OKAY
         opened = env.write_log[-1][0]
         peer_conn = fresh_peer(env, 0)
-        env.app_bytes.pop(0, None)
         last = await arrival
         assert last - segment_beats + 3 < aborted, "the old segment was not classified before the abort"
         env.log.info("lifecycle: reopen, old segment last beat %d cycles from OPEN, ABORT %d before", last - opened, opened - aborted)
@@ -406,7 +406,7 @@ async def reopen_ignores_old_generation(dut):
         wrong = {reg.name: hex(fields[reg]) for reg in expected if fields[reg] != expected[reg]}
         assert not wrong, f"offset {offset}: the reopened connection took old events: {wrong}"
         stray = [f for f in tap.of(0, opened) if f[0] > opened and not f[4]]
-        assert not stray, f"offset {offset}: the reopened connection sent {len(stray)} frames with nothing to send"
+        assert not stray, f"offset {offset}: the reopened connection sent frames with nothing to send: {describe_frames(stray)}"
 
         # The new generation: a cancelled speculative message, then an ordinary one that takes SND_START
         since = env.cycle

@@ -5,6 +5,7 @@ from model.packets import MASK32, internet_checksum
 from model.registers import ConnReg, Counter, Irq, State
 from tb.env import Env, budget_ns
 from tb.lifecycle import (
+    describe_frames,
     ALL_IRQ,
     FrameTap,
     clear_irq,
@@ -270,7 +271,7 @@ async def answered_once(env, tap, c, frame, name, bound, answer, fcs_bad=False):
     if answer is None:
         assert not frames, f"{name}: {len(frames)} frames answer a segment that needs none"
         return None
-    assert len(frames) == 1, f"{name}: {len(frames)} frames, expected one pure ACK"
+    assert len(frames) == 1, f"{name}: frames {describe_frames(frames)} after the segment's last beat in cycle {last}, expected one pure ACK"
     first, _, end, segment, abort = frames[0]
     assert not abort and segment.payload_length == 0 and segment.ack == answer, (
         f"{name}: frame with ack {segment.ack:#010x} and {segment.payload_length} bytes, expected a pure ACK of {answer:#010x}"
