@@ -77,6 +77,7 @@ module prg_oe_sched
   conn_mask_t                   message_request;
   conn_mask_t                   probe_request;
   conn_mask_t                   ack_request;
+  conn_mask_t                   any_request;
   conn_mask_t                   discard_request;
   conn_mask_t                   head_dropped;
   conn_mask_t                   head_late;
@@ -107,7 +108,7 @@ module prg_oe_sched
   conn_mask_t grant_pick;
   conn_mask_t conn_load;
 
-  assign conn_request = retx_request | message_request | probe_request | ack_request;
+  assign conn_request = any_request;
   assign can_load = !grant_valid_r || i_grant_ready;
   assign host_request = i_host_pending && !(grant_valid_r && grant_r.kind == FRAME_HOST);
   assign conn_any = conn_request != '0;
@@ -383,8 +384,15 @@ module prg_oe_sched
     // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
     // an acknowledgement, and a second ACK of the same number would count at the peer as a
     // duplicate ACK.
-    assign ack_request[conn] = live[conn] && !busy && !retx_first && view.pending_ack
-        && flight_r == '0 && !probe_ready && !message_request[conn];
+    logic ack_ready;
+
+    assign ack_ready = live[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
+    assign ack_request[conn] = ack_ready && !probe_ready && !message_request[conn];
+
+    // The arbiter needs only whether the connection has a frame, so the late message request
+    // goes through a single OR
+    assign any_request[conn] = message_request[conn] || retx_request[conn] || probe_ready
+        || ack_ready;
     assign discard_request[conn] = live[conn] && head.valid && !head_stale && complete
         && (cancelled || dropped);
     assign head_dropped[conn] = dropped;
@@ -564,6 +572,11 @@ module prg_oe_sched
     window_holds_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         message_load |-> room_large_r || 32'(room_low_r) >= 32'(head.length));
+
+    any_request_matches_kinds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        any_request[conn] == (retx_request[conn] || message_request[conn] || probe_request[conn]
+        || ack_request[conn]));
 
     one_kind_per_connection :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
