@@ -157,6 +157,7 @@ class Message:
         self.end = None  # SENT, ACKED, CANCELLED, DISCARDED
         self.end_cycle = None
         self.release_cycle = None  # send-buffer space may be freed from this cycle
+        self.release_high = None  # and is freed by this cycle, plus the stated lags
         self.seq = None
         self.late = 0
         self.late_pass_counted = False
@@ -711,7 +712,7 @@ class EngineModel:
 
         # Messages held, sent or not
         for m in list(conn.buffer) + list(conn.messages):
-            if m.end in (CANCELLED, DISCARDED) or m.end == ACKED and m.release_cycle + RX_LAG + RELEASE_LAG < low:
+            if m.end in (CANCELLED, DISCARDED) or m.end == ACKED and m.release_high + RX_LAG + RELEASE_LAG < low:
                 continue
             if m.end == ACKED:
                 # Released or not by the close, so counted as acknowledged or discarded.
@@ -1013,7 +1014,7 @@ class EngineModel:
             if held:
                 low_words += m.words
                 low_desc += 1
-            release = m.release_cycle
+            release = m.release_high if m.release_high is not None else m.release_cycle
             if release is None and cancelled and m.frames == []:
                 # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
                 # so it left the buffer without one.
@@ -1805,11 +1806,15 @@ class EngineModel:
         conn.loose.difference_update({ConnReg.STATE, ConnReg.TIMER})
         conn.snd_una = ack
         self.count(Counter.ACKS)
+        released = 0
         for m in list(conn.buffer):
             if m.end == SENT and seq_diff(ack, (m.seq + m.length) & MASK32) >= 0:
                 m.end = ACKED
                 m.end_cycle = visible
                 m.release_cycle = visible
+                # The buffer releases one message per cycle.
+                m.release_high = visible + released
+                released += 1
                 self.count(Counter.MSG_ACKED)
                 self.notify("acked", m)
         conn.dup_count = 0
