@@ -543,6 +543,7 @@ class Peer:
             return False
         return all(
             c.ack_due is None and c.resend_from is None and c.unacked() == 0 and not c.held and c.reordered is None
+            and c.rcv_nxt == c.sent_high
             for c in self.conns.values()
             if not c.resetting
         )
@@ -552,6 +553,8 @@ class Peer:
         for c in self.conns.values():
             if c.ack_due is not None or c.resend_from is not None or c.unacked():
                 waits.append(f"connection {c.index}: {c.unacked()} bytes unacknowledged, ack due {c.ack_due}")
+            if c.rcv_nxt != c.sent_high:
+                waits.append(f"connection {c.index}: {diff(c.sent_high, c.rcv_nxt)} bytes sent by the engine not accepted")
             if c.held or c.reordered is not None:
                 waits.append(f"connection {c.index}: {len(c.held) + (c.reordered is not None)} engine frames held")
             if c.closed:

@@ -379,6 +379,8 @@ async def zero_window_probes(dut):
     since = env.cycle
     await send_back_to_back(env, 0, queued)
     last_beat = env.cycle
+    await ClockCycles(dut.i_clk, 20)
+    waiting = await env.read_state(0)
     await wait_or_fail(env, lambda: p0.probes >= 4, 16 * TICK_CYCLES * timeout, "fewer than four probes")
     probes = [f[0] for f in frames(env, p0, ("probe",))]
     assert not frames(env, p0, ("new", "resend"), since=since), "data was sent into a zero window"
@@ -389,8 +391,7 @@ async def zero_window_probes(dut):
     for gap, ticks in zip(gaps, steps):
         assert abs(gap - ticks * TICK_CYCLES) <= TICK_SLACK, f"probes {gaps} cycles apart, expected {steps} ticks"
     record(env, f"recovery probes: {len(probes)} probes {gaps} cycles apart")
-    state = await env.read_state(0)
-    assert state["probe_wanted"] and state["backoff"] == backoff_limit, f"STATE while probing {state}"
+    probing = await env.read_state(0)
     assert await env.read_counter(Counter.TX_PROBE_FRAMES) == len(probes)
 
     # A window update without a new ACK reopens sending.
@@ -422,6 +423,8 @@ async def zero_window_probes(dut):
     await env.quiesce()
     await env.check_registers()
     env.finish()
+    assert waiting["probe_wanted"] and probing["probe_wanted"], f"STATE before the first probe {waiting}, after four {probing}"
+    assert probing["backoff"] == backoff_limit, f"STATE after four probes {probing}"
 
 
 # SEQUENCE WRAP
