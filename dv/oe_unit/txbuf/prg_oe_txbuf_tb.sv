@@ -185,6 +185,7 @@ module prg_oe_txbuf_tb
   int unsigned shown_seq[CONNECTIONS];
   int shown_length[CONNECTIONS];
   int shown_desc[CONNECTIONS];
+  longint shown_key[CONNECTIONS];
   int shown_word_offset[CONNECTIONS];
   int shown_serial[CONNECTIONS];
 
@@ -402,6 +403,10 @@ module prg_oe_txbuf_tb
         shown_length[conn] = expected.length;
         shown_desc[conn] = expected.desc;
         shown_word_offset[conn] = expected.word_offset;
+        if (index > 0 && ring[conn][index-1].status == VOID && key != shown_key[conn]) begin
+          count_retx_void_skip++;
+        end
+        shown_key[conn] = key;
         if (retx_head[conn].desc != DESC_INDEX_W'(expected.desc)
             || retx_head[conn].word_offset != WORD_OFFSET_W'(expected.word_offset)
             || retx_head[conn].length != LENGTH_W'(expected.length)
@@ -891,7 +896,7 @@ module prg_oe_txbuf_tb
     conn_view[conn].recover = snd_nxt(conn);
     restart_now[conn] = 1'b1;
     restart_single[conn] = single;
-    if (walk_on[conn]) count_retx_restart++;
+    if (expected_retx(conn) >= 0) count_retx_restart++;
     if (single) count_retx_single++;
     count_retx_start++;
   endtask
@@ -1618,7 +1623,6 @@ module prg_oe_txbuf_tb
     step();
     wait_retransmit(conn, 3 * 3 + RETX_FIRST, waited);
     if (retx_head[conn].seq != SEQ_W'(first_seq + 40)) fail("go-back did not skip the void");
-    count_retx_void_skip++;
 
     // A new message goes while the go-back runs and is not resent by it
     retransmit_take(conn);
