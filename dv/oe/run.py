@@ -48,6 +48,11 @@ PLAN = [
     ("test_meets", ("small", "default"), 600, None),
     ("test_protocol", ("small", "default"), 600, None),
     ("test_targets", ("default",), 600, None),
+    ("test_recovery", ("small", "default", "wide"), 900, None),
+    ("test_impair", ("small", "default", "large"), 1200, None),
+    ("test_lifecycle", ("small", "default", "wide"), 900, None),
+    ("test_rxerrors", ("small", "default"), 900, None),
+    ("test_corners", ALL, 900, None),
 ]
 
 SEED = 20261221
