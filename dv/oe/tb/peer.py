@@ -314,6 +314,8 @@ class Peer:
                         f"connection {conn.index}: segment at {seq:#010x} arrived ahead of {conn.rcv_nxt:#010x} "
                         "though no earlier frame was lost or held"
                     )
+                # The peer keeps no segment out of order, so this one is a hole until the engine resends it.
+                self._missing(conn, seq, payload)
                 rejected = True
             elif diff(end, conn.rcv_nxt) <= 0:
                 rejected = True
