@@ -75,9 +75,9 @@ def delay(peer):
 
 def windows(peer):
     peer.window_changes = True
-    peer.close_rate = 0.0004
-    peer.close_hold = (1500, 4000)
-    peer.update_loss = 0.5
+    peer.close_rate = 0.001
+    peer.close_hold = (2000, 5000)
+    peer.update_loss = 0.6
 
 
 def engine_acks_dropped(peer):
@@ -131,6 +131,9 @@ class Resets:
             conn = env.model.conns[c]
             await env.wait_for(lambda: not conn.live or env.cycle >= limit + RESET_WAIT)
             assert not conn.live, f"connection {c} still live {RESET_WAIT} cycles after the peer's RST"
+            # The model may know the close only to a range of cycles, so STATE is read after its end.
+            close_high = conn.close_high
+            await env.wait_for(lambda: env.cycle > close_high + 2)
             state = await env.read_state(c)
             assert state["state"] == State.RESET, f"connection {c} STATE {state} after the peer's RST"
 
@@ -256,7 +259,7 @@ async def delayed(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def window_changes(dut):
-    _, values, applied = await impaired(dut, "window changes", 508, 400, windows, small_windows=True)
+    _, values, applied = await impaired(dut, "window changes", 508, 600, windows, small_windows=True)
     applied_at_least(applied, ["window closed", "window update lost"], least=2)
     assert values[Counter.TX_PROBE_FRAMES], "no window probe was sent"
 
