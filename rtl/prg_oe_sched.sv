@@ -390,7 +390,7 @@ module prg_oe_sched
     assign ack_request[conn] = ack_ready && !probe_ready && !message_request[conn];
 
     // The arbiter needs only whether the connection has a frame, so the late message request
-    // goes through a single OR
+    // goes through a single OR.
     assign any_request[conn] = message_request[conn] || retx_request[conn] || probe_ready
         || ack_ready;
     assign discard_request[conn] = live[conn] && head.valid && !head_stale && complete
