@@ -690,6 +690,7 @@ module prg_oe_txbuf
     logic release_held;
     logic [LENGTH_W-1:0] release_length;
     logic [RING_W-1:0] release_nxt;
+    logic [SEQ_W-1:0] release_seq_sum;
     logic [SEQ_W-1:0] release_seq_nxt;
     walk_state_e walk_state_r;
     logic [RING_W-1:0] cursor_r;
@@ -701,8 +702,8 @@ module prg_oe_txbuf
     assign release_now = queue_count_r != '0 && !release_held
         && (release_void || credit_r >= ACKED_W'(release_length));
     assign release_nxt = release_r + RING_W'(release_now);
-    assign release_seq_nxt = (release_now && !release_void)
-        ? release_seq_r + SEQ_W'(release_length) : release_seq_r;
+    assign release_seq_sum = release_seq_r + SEQ_W'(release_length);
+    assign release_seq_nxt = (release_now && !release_void) ? release_seq_sum : release_seq_r;
 
     logic [RING_W-1:0] fetched_ahead;
 
@@ -902,6 +903,7 @@ module prg_oe_txbuf
     logic covered;
     logic beyond_limit;
     walk_state_e walk_state_nxt;
+    logic pass_candidate;  // the cursor moves past the candidate and adds its length
     logic [RING_W-1:0] cursor_nxt;
     logic [SEQ_W-1:0] cursor_seq_nxt;
 
@@ -928,7 +930,7 @@ module prg_oe_txbuf
     always_comb begin
       walk_state_nxt = walk_state_r;
       cursor_nxt = cursor_r;
-      cursor_seq_nxt = cursor_seq_r;
+      pass_candidate = 1'b0;
       case (walk_state_r)
         WALK_NEED: begin
           if (walk_at_end) begin
@@ -947,7 +949,7 @@ module prg_oe_txbuf
           end else if (covered) begin
             walk_state_nxt = WALK_NEED;
             cursor_nxt = cursor_r + 1'b1;
-            cursor_seq_nxt = candidate_end_r;
+            pass_candidate = 1'b1;
           end else begin
             walk_state_nxt = WALK_SHOW;
           end
@@ -956,7 +958,7 @@ module prg_oe_txbuf
           if (covered || retx_take_here) begin
             walk_state_nxt = WALK_NEED;
             cursor_nxt = cursor_r + 1'b1;
-            cursor_seq_nxt = candidate_end_r;
+            pass_candidate = 1'b1;
           end
         end
         default: ;
@@ -965,7 +967,6 @@ module prg_oe_txbuf
       // The cursor never falls behind the release pointer.
       if (release_now && cursor_r == release_r) begin
         cursor_nxt = release_nxt;
-        cursor_seq_nxt = release_seq_nxt;
         if (walk_state_r != WALK_IDLE) begin
           walk_state_nxt = WALK_NEED;
         end
@@ -974,9 +975,21 @@ module prg_oe_txbuf
       if (i_retransmit_start[conn]) begin
         walk_state_nxt = WALK_NEED;
         cursor_nxt = release_nxt;
-        cursor_seq_nxt = release_seq_nxt;
       end
     end
+
+    // The sequence number is picked by one AND-OR after the adders, with its selects formed
+    // beside them, because the release add and the ACK compare would not fit in series.
+    logic to_release;
+    logic release_adds;
+
+    assign to_release = i_retransmit_start[conn] || close_here
+        || (release_now && cursor_r == release_r);
+    assign release_adds = release_now && !release_void;
+    assign cursor_seq_nxt = ({SEQ_W{to_release && release_adds}} & release_seq_sum)
+        | ({SEQ_W{to_release && !release_adds}} & release_seq_r)
+        | ({SEQ_W{!to_release && pass_candidate}} & candidate_end_r)
+        | ({SEQ_W{!to_release && !pass_candidate}} & cursor_seq_r);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || empty_here) begin
@@ -995,8 +1008,6 @@ module prg_oe_txbuf
         cursor_seq_r <= '0;
       end else if (open_here) begin
         cursor_seq_r <= i_open_seq;
-      end else if (close_here) begin
-        cursor_seq_r <= release_seq_nxt;
       end else begin
         cursor_seq_r <= cursor_seq_nxt;
       end
