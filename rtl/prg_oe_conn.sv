@@ -1,4 +1,4 @@
-// Connection table: states, sequence fields, acknowledgement, receive rules and retransmission timers.
+// Connection table: states, sequence fields, receive rules and retransmission timers.
 module prg_oe_conn
   import prg_oe_pkg::*;
 #(
@@ -109,7 +109,7 @@ module prg_oe_conn
   end
 
   // SEGMENT, FIRST CYCLE
-  // Every rule of the segment is decided here from the fields as they stand in the summary
+  // The rules of the segment are decided here from the fields as they stand in the summary
   // cycle, through one-hot AND-OR selects. Only segments write snd_una, snd_wnd, SND.WL1,
   // SND.WL2, rcv_nxt and FIN received, and a summary comes at most every other cycle, so
   // those fields do not change before the writes of the next cycle.
