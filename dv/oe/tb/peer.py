@@ -122,6 +122,7 @@ class Peer:
         self.answer_rejected = True
         self.engine_filter = None  # filter(conn, kind, seq, payload) true drops a good frame of the engine
         self.applied = {}  # impairments applied, by name
+        self.swapped = None  # (connection, segment) held back to follow the connection's next one (impair key swap)
 
     def error(self, text):
         text = f"peer, cycle {self.env.cycle}: {text}"
@@ -514,6 +515,8 @@ class Peer:
         conn.resend_from = None
         ports = conn.port.to_bytes(2, "big") + conn.engine_port.to_bytes(2, "big")
         self.outbox = deque(item for item in self.outbox if item[1][34:38] != ports)
+        if self.swapped is not None and self.swapped[0] is conn:
+            self.swapped = None
         if self.conns.get(conn.index) is conn:
             del self.conns[conn.index]
         self.by_tuple.pop((conn.ip, conn.port, conn.engine_port), None)
@@ -541,7 +544,7 @@ class Peer:
             self.outbox.append(item)
 
     def idle(self):
-        if self.outbox or not self.env.mac_rx_src.idle():
+        if self.outbox or self.swapped is not None or not self.env.mac_rx_src.idle():
             return False
         return all(
             c.ack_due is None and c.resend_from is None and c.unacked() == 0 and not c.held and c.reordered is None
@@ -570,6 +573,9 @@ class Peer:
         self.close_rate = 0.0
         self.update_loss = 0.0
         self.ack_loss = 0.0
+        if self.swapped is not None:
+            self.queue("app", self.swapped[1])
+            self.swapped = None
         for conn in self.conns.values():
             if conn.closed:
                 self.reopen_window(conn)
@@ -623,8 +629,14 @@ class Peer:
             self.note("peer segment reordered")
             self.queue("app", frame)
             self.outbox.append(last)
+        elif self.swapped is None and self.chance(impair, "swap"):
+            self.note("peer segment swapped with the next")
+            self.swapped = (conn, frame)
         else:
             self.queue("app", frame)
+            if self.swapped is not None and self.swapped[0] is conn:
+                self.queue("app", self.swapped[1])
+                self.swapped = None
         if roll() < impair.get("duplicate", 0):
             self.queue("app", frame)
             self.note("peer segment duplicated")

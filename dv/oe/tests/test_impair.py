@@ -57,7 +57,7 @@ def peer_duplicate(peer):
 
 
 def reorder(peer):
-    peer.impair = dict(reorder=0.08)
+    peer.impair = dict(swap=0.1)
     peer.impair_engine = dict(reorder=0.06)
 
 
@@ -75,8 +75,8 @@ def delay(peer):
 
 def windows(peer):
     peer.window_changes = True
-    peer.close_rate = 0.001
-    peer.close_hold = (2000, 5000)
+    peer.close_rate = 0.0005
+    peer.close_hold = (4000, 8000)
     peer.update_loss = 0.6
 
 
@@ -86,7 +86,7 @@ def engine_acks_dropped(peer):
 
 
 def everything(peer):
-    peer.impair = dict(loss=0.03, duplicate=0.03, reorder=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02,
+    peer.impair = dict(loss=0.03, duplicate=0.03, swap=0.03, corrupt=0.03, fcs=0.03, old=0.03, keepalive=0.02,
                        overlap=0.03, ack_lost=0.05)
     peer.impair_engine = dict(loss=0.02, duplicate=0.02, reorder=0.02, corrupt=0.01, fcs=0.01, delay=0.05, ack_drop=0.2)
     peer.delay = (20, 300)
@@ -166,7 +166,7 @@ async def impaired(dut, name, seed, count, plan, resets=False, small_windows=Fal
     env.backpressure(mac=random_pauses(random.Random(seed + 2), 0.1), app=random_pauses(random.Random(seed + 3), 0.2))
     peer = env.peer
     peer.sending = True
-    peer.data_rate = 0.01
+    peer.data_rate = 0.03
     peer.sizes = (1, 600)
     plan(peer)
     env.start_peer()
