@@ -32,8 +32,8 @@ def mapped_addresses(connections):
 
 
 def unmapped_addresses(connections, rng):
+    # Every word of a connection's block is mapped, so only blocks above CONNECTIONS are unmapped there.
     addresses = [0x008, 0x00C, 0x038, 0x03C, 0x044, 0x0FC, counter_address(len(Counter)), 0x7FC]
-    addresses += [conn_address(c, 0x40) for c in range(min(connections, 2))] + [conn_address(0, 0x44)]
     if connections < 32:
         addresses += [conn_address(connections, 0), conn_address(31, ConnReg.SND_UNA)]
     addresses += [rng.randrange(counter_address(len(Counter)), 0x800) & ~3 for _ in range(4)]
