@@ -162,6 +162,7 @@ class Message:
         self.late = 0
         self.late_pass_counted = False
         self.retransmissions = 0
+        self.resend_asked = False
         self.discard_reason = None
         self.last_cycle = None  # cycle of its last beat
 
@@ -234,8 +235,10 @@ class Connection:
         self.withdrawn = []  # (message, last cycle its grant may have come before the ACK that withdrew it)
         self.probe_requests = 0
         self.probe_optional = 0
+        self.probe_cycle = 0  # earliest cycle of the expiry that asked for the probe
         self.fin_received = False
-        self.recovery_low = self.recovery_high = 0  # cycles of the expiry or duplicate ACK that asked for a resend
+        self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
+        self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
 
     @property
     def established(self):
@@ -388,6 +391,7 @@ class EngineModel:
     def _reset_state(self, cycle):
         self.regs = dict(GLOBAL_RESET)
         self.irq_status = 0
+        self.irq_loose = 0  # status bits that may or may not be set
         self.irq_history = History(cycle, 0)
         self.irq_write_cycle = cycle
         self.counters = [0] * len(Counter)
@@ -485,7 +489,6 @@ class EngineModel:
         low, high = timer.expire_low, timer.expire_high
         timer.running = False
         self.active()
-        conn.recovery_low, conn.recovery_high = low, high
         if conn.snd_una != conn.snd_nxt and timer.probe:
             # A message sent after the window reopened found the probe's timer running. Whether that timer
             # goes on, stops or restarts is not stated, so its expiry may or may not start a go-back.
@@ -511,13 +514,16 @@ class EngineModel:
             for m in conn.buffer:
                 if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0:
                     queue.append([m, optional])
+                    m.resend_asked = True
             conn.go_back = queue
+            conn.go_back_cycles = (low, high)
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
             self._start_timer(conn, low, high)
         elif conn.probe_wanted():
             self.notify("probe_request", (conn.index, low, high))
             conn.probe_requests = 1
             conn.probe_optional = int(optional)
+            conn.probe_cycle = low
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
             self._start_timer(conn, low, high, probe=True)
 
@@ -632,6 +638,7 @@ class EngineModel:
             self.regs[key] = (self.regs[key] & ~mask | data & mask) & GLOBAL_MASKS[key]
         elif kind == "w1c":
             self.irq_status &= ~(data & mask & IRQ_MASK)
+            self.irq_loose &= ~(data & mask & IRQ_MASK)
             self.irq_history.set(cycle, self.irq_status)
         elif kind == "setup":
             c, reg = key
@@ -696,7 +703,7 @@ class EngineModel:
         # Message in progress on the input, or dropped for its framing in the cycle of the close
         m = self.current
         if self.input_state == "message" and m is not None and m.conn == c and m.generation == conn.generation:
-            self._drop(m, Counter.MSG_DROP_CONN, self.cycle)
+            self._drop(m, Counter.MSG_DROP_CONN, self.cycle, close=True)
             self.input_state = "discard"
             self.close_drop = (m, high)
         framing = (Counter.MSG_DROP_GAP, Counter.MSG_DROP_SHORT, Counter.MSG_DROP_LONG)
@@ -725,10 +732,13 @@ class EngineModel:
                 self._end(m, DISCARDED, self.cycle)
                 continue
             if m.spec and m.verdict is False and m.verdict_cycle + 1 <= high:
+                # The cycle in which a cancel removes a message without a frame is not stated, so one still queued
+                # behind others may be counted as cancelled or as discarded by the close.
                 self._cancel(m, self.cycle)
-                if m.verdict_cycle + 1 >= low:
-                    self.loosen(Counter.MSG_CANCELLED, below=1)
-                    self.loosen(reason, above=1)
+                self.loosen(Counter.MSG_CANCELLED, below=1)
+                self.loosen(reason, above=1)
+                if m.late:
+                    self.loosen(Counter.LATE_CANCEL, below=1)
                 continue
             if m.state == ARRIVING:
                 continue
@@ -777,6 +787,8 @@ class EngineModel:
         if kind == "rw":
             return self.regs[key], Resp.OKAY, True
         if kind == "w1c":
+            if settled and self.irq_loose & ~self.irq_status:
+                return self.irq_status, Resp.OKAY, Check(mask=IRQ_MASK & ~self.irq_loose)
             return self.irq_status, Resp.OKAY, settled
         if kind == "command":
             return 0, Resp.OKAY, True
@@ -839,7 +851,10 @@ class EngineModel:
         """The value o_irq must have in this cycle, or None within a cycle of a change it follows."""
         if cycle - self.irq_write_cycle < 2:
             return None
-        return int(bool(self.irq_status & self.regs[Reg.IRQ_ENABLE]))
+        enable = self.regs[Reg.IRQ_ENABLE]
+        if self.irq_status & enable:
+            return 1
+        return None if self.irq_loose & enable else 0
 
     def conservation(self, counters=None):
         """MSG_ACCEPTED minus the end-state counters and the messages held; zero while conserved."""
@@ -988,13 +1003,17 @@ class EngineModel:
         if conn.generation == m.generation:
             self._probe_check(conn, cycle, cycle + RX_LAG)
 
-    def _drop(self, m, reason, cycle):
+    def _drop(self, m, reason, cycle, close=False):
         m.state = DROPPED
         m.drop_reason = reason
         m.drop_cycle = cycle
         m.release_cycle = cycle + 1
         self.count(reason)
-        self.irq(Irq.MSG_DROPPED)
+        if close:
+            # Whether a drop at a close fails a check of the message input, and so sets bit 0, is not stated.
+            self.irq_loose |= 1 << Irq.MSG_DROPPED
+        else:
+            self.irq(Irq.MSG_DROPPED)
         self.current = None
         self.notify("dropped", m)
 
@@ -1015,6 +1034,12 @@ class EngineModel:
                 low_words += m.words
                 low_desc += 1
             release = m.release_high if m.release_high is not None else m.release_cycle
+            if m.resend_asked and m.end == ACKED:
+                # A resend granted before the ACK may still be reading the message, until the MAC stream idles.
+                if self.mac_idle is None or self.mac_idle < m.release_cycle + GRANT_PIPE:
+                    release = None
+                else:
+                    release = max(release, m.release_cycle + GRANT_PIPE)
             if release is None and cancelled and m.frames == []:
                 # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
                 # so it left the buffer without one.
@@ -1313,7 +1338,7 @@ class EngineModel:
         conn.probe_requests = max(0, conn.probe_requests - 1)
         conn.probe_optional = 0
         self._check_header(conn, data, segment, (conn.snd_una - 1) & MASK32, b"", abort, what)
-        self._check_ack(conn, segment, max(conn.last_grant_low, conn.recovery_low), first_cycle, what)
+        self._check_ack(conn, segment, max(conn.last_grant_low, conn.probe_cycle), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
         self.notify("tx_probe", (conn.index, segment))
@@ -1332,19 +1357,27 @@ class EngineModel:
             self.count(Counter.TX_ABORTED_FRAMES)
             self.error(f"{what} ended with the abort mark")
         grant_high = first_cycle - GRANT_LEAD
-        if not self._take_retransmission(conn, m, grant_high):
+        asked = self._take_retransmission(conn, m, grant_high)
+        if asked is None:
             self._commit_expiry(conn, grant_high)
-            if not self._take_retransmission(conn, m, grant_high):
-                self.error(f"{what} is neither the next message of a go-back nor a fast retransmission")
+            asked = self._take_retransmission(conn, m, grant_high)
+        if asked is None:
+            self.error(
+                f"{what} is neither the next message of a go-back nor a fast retransmission (snd_una {conn.snd_una:#010x}, "
+                f"snd_nxt {conn.snd_nxt:#010x}, recover {conn.recover}, duplicate ACKs {conn.dup_count}, go-back "
+                f"{[e[0].serial for e in conn.go_back[:4]]}, fast {conn.fast.serial if conn.fast else None})"
+            )
+            asked = 0
         m.retransmissions += 1
         self._check_header(conn, data, segment, m.seq, bytes(m.payload), abort, what)
-        self._check_ack(conn, segment, max(conn.last_grant_low, conn.recovery_low), first_cycle, what)
+        self._check_ack(conn, segment, max(conn.last_grant_low, asked), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
         self.notify("tx_retransmit", (m, segment, bool(abort), first_cycle))
 
     def _take_retransmission(self, conn, m, grant_high):
-        """Consume the go-back entry or fast retransmission that the frame of m answers."""
+        """Consume the go-back entry or fast retransmission that the frame of m answers; returns the first cycle in
+        which the resend was asked for, or None."""
         acked_before = self._una_at(conn, self.grant_low - RX_LAG)
         if seq_diff((m.seq + m.length) & MASK32, acked_before) <= 0:
             self.error(f"retransmission of {m.describe()} granted after an ACK had covered it")
@@ -1356,24 +1389,27 @@ class EngineModel:
                 if not covered and not optional:
                     self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
             del conn.go_back[: index + 1]
-            return True
+            return conn.go_back_cycles[0]
         if conn.fast is m:
             conn.fast = None
             conn.fast_optional = False
-            return True
+            return conn.fast_cycles[0]
         for entry in list(conn.withdrawn):
             if entry[0] is m and self.grant_low <= entry[1]:
                 conn.withdrawn.remove(entry)
-                return True
-        return False
+                return 0
+        return None
 
     def _check_resends_first(self, conn, what):
         """A new message granted surely after a resend was asked for, while that resend is still to come."""
-        waiting = [m for m, optional in conn.go_back if not optional]
+        waiting = [(m, conn.go_back_cycles[1]) for m, optional in conn.go_back if not optional]
         if conn.fast is not None and not conn.fast_optional:
-            waiting.append(conn.fast)
-        if waiting and self.grant_low > conn.recovery_high + FRAME_LAG:
-            self.error(f"{what} granted while {waiting[0].describe()} waits to be resent")
+            waiting.append((conn.fast, conn.fast_cycles[1]))
+        for m, asked in waiting:
+            if self.grant_low > asked + FRAME_LAG:
+                kind = "fast retransmission" if m is conn.fast else "go-back"
+                self.error(f"{what} granted after cycle {self.grant_low} while {m.describe()} waits for its {kind} asked for by cycle {asked}")
+                break
 
     def _una_at(self, conn, cycle):
         values = conn.edge_history.between(cycle, cycle)
@@ -1841,9 +1877,10 @@ class EngineModel:
         if conn.dup_count == 3 and not conn.go_back_active:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
             if head is not None:
-                conn.recovery_low, conn.recovery_high = visible, visible + RX_LAG - 1
+                conn.fast_cycles = (visible, visible + RX_LAG - 1)
                 self.count(Counter.FAST_RETRANSMITS)
                 conn.fast = head
+                head.resend_asked = True
                 conn.fast_optional = False
                 self.notify("fast_retransmit", (conn.index, head))
 

@@ -823,7 +823,7 @@ class ModelTest(unittest.TestCase):
         bench.idle_until(560)
         bench.message(0, b"n" * 16)
         bench.engine_frame(0, b"n" * 16, 600)
-        self.assertErrors(bench, "waits to be resent")
+        self.assertErrors(bench, "waits for its go-back")
 
     def test_go_back_must_keep_message_order(self):
         bench = self.timed_bench()

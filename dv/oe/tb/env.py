@@ -980,7 +980,7 @@ class Env:
             ok = False
         await self.read(Reg.TIME)
         value, _ = await self.read(Reg.IRQ_STATUS)
-        if value != model.irq_status:
+        if (value ^ model.irq_status) & ~model.irq_loose:
             model.error(f"IRQ_STATUS reads {value:#x}, model {model.irq_status:#x}")
             ok = False
         for c, conn in enumerate(model.conns):
