@@ -220,6 +220,7 @@ class Connection:
         self.sent_bytes = bytearray()  # bytes of messages whose frames ended good, in sequence order
         self.clear_recovery()
         self.recover = None  # None until the first go-back of this generation
+        self.recover_low = None  # the recover point if frames that ended just before the expiry were left out
         self.old_frames = 0  # frames of the previous generation that may still end on the MAC stream
         self.drain_low = None  # first tick at which a drain may have ended
         self.loose = set()  # registers whose value the model cannot fix after an undecided meeting
@@ -238,6 +239,7 @@ class Connection:
         self.probe_cycle = 0  # earliest cycle of the expiry that asked for the probe
         self.fin_received = False
         self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
+        self.previous_go_back = ([], -1)  # what was left of the go-back before, and the last cycle it could run
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
 
     @property
@@ -505,7 +507,7 @@ class EngineModel:
                     self.error(f"testbench: connection {conn.index} may fail or not, its last expiry met an ACK")
                 self._close(conn, State.FAILED, low, high)
                 return
-            conn.recover = conn.snd_nxt
+            conn.recover = conn.recover_low = conn.snd_nxt
             if optional:
                 conn.loose.add(ConnReg.RECOVER)
             if conn.fast is not None:
@@ -513,8 +515,15 @@ class EngineModel:
             queue = []
             for m in conn.buffer:
                 if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0:
-                    queue.append([m, optional])
+                    # A frame that ended just before the expiry may be applied after it, and so be left out of
+                    # the recover point and the go-back.
+                    late = m.end_cycle + FRAME_LAG >= low
+                    if late:
+                        conn.recover_low = m.seq if conn.recover_low == conn.recover else conn.recover_low
+                        conn.loose.add(ConnReg.RECOVER)
+                    queue.append([m, optional or late])
                     m.resend_asked = True
+            conn.previous_go_back = ([entry[0] for entry in conn.go_back], high)
             conn.go_back = queue
             conn.go_back_cycles = (low, high)
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
@@ -1384,10 +1393,14 @@ class EngineModel:
         entries = [entry[0] for entry in conn.go_back]
         if m in entries:
             index = entries.index(m)
-            for skipped, optional in conn.go_back[:index]:
-                covered = seq_diff((skipped.seq + skipped.length) & MASK32, conn.snd_una) <= 0
-                if not covered and not optional:
-                    self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
+            passed = [x for x, optional in conn.go_back[:index] if not optional and not self._covered(conn, x)]
+            previous, previous_high = conn.previous_go_back
+            if passed and m in previous and self.grant_low <= previous_high:
+                # Granted before the expiry that restarted the go-back, as part of the walk before it.
+                previous.remove(m)
+                return conn.go_back_cycles[0]
+            for skipped in passed:
+                self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
             del conn.go_back[: index + 1]
             return conn.go_back_cycles[0]
         if conn.fast is m:
@@ -1410,6 +1423,9 @@ class EngineModel:
                 kind = "fast retransmission" if m is conn.fast else "go-back"
                 self.error(f"{what} granted after cycle {self.grant_low} while {m.describe()} waits for its {kind} asked for by cycle {asked}")
                 break
+
+    def _covered(self, conn, m):
+        return seq_diff((m.seq + m.length) & MASK32, conn.snd_una) <= 0
 
     def _una_at(self, conn, cycle):
         values = conn.edge_history.between(cycle, cycle)
@@ -1874,9 +1890,17 @@ class EngineModel:
         if conn.dup_count >= 3:
             return
         conn.dup_count += 1
-        if conn.dup_count == 3 and not conn.go_back_active:
+        surely_in_go_back = conn.recover_low is not None and seq_diff(conn.snd_una, conn.recover_low) < 0
+        if conn.dup_count == 3 and not surely_in_go_back:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
-            if head is not None:
+            if head is not None and conn.go_back_active:
+                # The recover point is undecided, so the go-back may be over and a fast retransmission may start.
+                self.loosen(Counter.FAST_RETRANSMITS, above=1)
+                conn.fast = head
+                head.resend_asked = True
+                conn.fast_optional = True
+                conn.fast_cycles = (visible, visible + RX_LAG - 1)
+            elif head is not None:
                 conn.fast_cycles = (visible, visible + RX_LAG - 1)
                 self.count(Counter.FAST_RETRANSMITS)
                 conn.fast = head

@@ -825,6 +825,43 @@ class ModelTest(unittest.TestCase):
         bench.engine_frame(0, b"n" * 16, 600)
         self.assertErrors(bench, "waits for its go-back")
 
+    def test_frame_end_just_before_the_expiry_may_miss_the_go_back(self):
+        # B's frame ends in cycle 510 and the expiry is in cycle 513, so B may be applied after the expiry: its
+        # resend is allowed but not owed, and the recover point is one of two values.
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        first = bench.message(0, b"b" * 32)
+        self.assertLess(first, 500)
+        bench.engine_frame(0, b"b" * 32, 505)
+        bench.idle_until(515)
+        conn = m.conns[0]
+        self.assertEqual([optional for _, optional in conn.go_back], [False, True])
+        self.assertEqual(conn.recover_low, (SND_START + 64) & 0xFFFFFFFF)
+        bench.engine_frame(0, b"a" * 64, 520, seq=SND_START)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+
+    def test_walk_granted_before_a_second_expiry(self):
+        # The second expiry (cycle 1537) restarts the go-back from snd_una; B's resend granted before it belongs to
+        # the first walk and is no skip.
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(516)
+        bench.engine_frame(0, b"a" * 64, 516, seq=SND_START)
+        bench.idle_until(1530)
+        m.begin_cycle(1535)
+        m.mac_tx_idle(1534)
+        bench.idle_until(1545)
+        conn = m.conns[0]
+        data = m.expected_frame(conn, SND_START + 64, conn.rcv_nxt, b"b" * 32)
+        m.begin_cycle(1545)
+        m.tx_frame(1540, 1545, 1545, data, 0)
+        self.assertEqual([e[0].payload[:1] for e in conn.go_back], [b"a", b"b"])
+        self.assertClean(bench)
+
     def test_go_back_must_keep_message_order(self):
         bench = self.timed_bench()
         bench.sent(0, b"a" * 64)
