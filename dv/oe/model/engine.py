@@ -239,7 +239,7 @@ class Connection:
         self.probe_cycle = 0  # earliest cycle of the expiry that asked for the probe
         self.fin_received = False
         self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
-        self.previous_go_back = ([], -1)  # what was left of the go-back before, and the last cycle it could run
+        self.previous_go_back = ([], 0, -1)  # what was left of the go-back before, its start, and its last cycle
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
 
     @property
@@ -523,7 +523,7 @@ class EngineModel:
                         conn.loose.add(ConnReg.RECOVER)
                     queue.append([m, optional or late])
                     m.resend_asked = True
-            conn.previous_go_back = ([entry[0] for entry in conn.go_back], high)
+            conn.previous_go_back = ([entry[0] for entry in conn.go_back], conn.go_back_cycles[0], high)
             conn.go_back = queue
             conn.go_back_cycles = (low, high)
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
@@ -1304,6 +1304,12 @@ class EngineModel:
     def _check_ack(self, conn, segment, low, first_cycle, what):
         ack = segment.ack
         high = first_cycle - GRANT_LEAD
+        if low > high:
+            self.error(
+                f"{what} on connection {conn.index} was granted by cycle {high}, before cycle {low}, when the frame "
+                f"before it was resolved or its resend was asked for"
+            )
+            low = high
         allowed = conn.rcv_history.between(low - RX_LAG, high)
         if ack not in allowed:
             held = conn.rcv_history.when(ack)
@@ -1390,27 +1396,49 @@ class EngineModel:
         acked_before = self._una_at(conn, self.grant_low - RX_LAG)
         if seq_diff((m.seq + m.length) & MASK32, acked_before) <= 0:
             self.error(f"retransmission of {m.describe()} granted after an ACK had covered it")
+        takers = [self._take_go_back, self._take_fast, self._take_withdrawn, self._take_previous]
+        if grant_high < conn.go_back_cycles[0]:
+            # Granted before the latest expiry, so it answers an older request.
+            takers = takers[1:] + takers[:1]
+        for take in takers:
+            asked = take(conn, m)
+            if asked is not None:
+                return asked
+        return self._take_go_back(conn, m, passing=True)
+
+    def _take_go_back(self, conn, m, passing=False):
+        """The go-back entry of m; with passing, also when it passes over entries still owed, which is an error."""
         entries = [entry[0] for entry in conn.go_back]
-        if m in entries:
-            index = entries.index(m)
-            passed = [x for x, optional in conn.go_back[:index] if not optional and not self._covered(conn, x)]
-            previous, previous_high = conn.previous_go_back
-            if passed and m in previous and self.grant_low <= previous_high:
-                # Granted before the expiry that restarted the go-back, as part of the walk before it.
-                previous.remove(m)
-                return conn.go_back_cycles[0]
-            for skipped in passed:
-                self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
-            del conn.go_back[: index + 1]
-            return conn.go_back_cycles[0]
-        if conn.fast is m:
-            conn.fast = None
-            conn.fast_optional = False
-            return conn.fast_cycles[0]
+        if m not in entries:
+            return None
+        index = entries.index(m)
+        owed = [x for x, optional in conn.go_back[:index] if not optional and not self._covered(conn, x)]
+        if owed and not passing:
+            return None
+        for skipped in owed:
+            self.error(f"go-back passes over {skipped.describe()}, not yet acknowledged")
+        del conn.go_back[: index + 1]
+        return conn.go_back_cycles[0]
+
+    def _take_fast(self, conn, m):
+        if conn.fast is not m:
+            return None
+        conn.fast = None
+        conn.fast_optional = False
+        return conn.fast_cycles[0]
+
+    def _take_withdrawn(self, conn, m):
         for entry in list(conn.withdrawn):
             if entry[0] is m and self.grant_low <= entry[1]:
                 conn.withdrawn.remove(entry)
                 return 0
+        return None
+
+    def _take_previous(self, conn, m):
+        previous, low, high = conn.previous_go_back
+        if m in previous and self.grant_low <= high:
+            previous.remove(m)
+            return low
         return None
 
     def _check_resends_first(self, conn, what):
