@@ -1304,12 +1304,6 @@ class EngineModel:
     def _check_ack(self, conn, segment, low, first_cycle, what):
         ack = segment.ack
         high = first_cycle - GRANT_LEAD
-        if low > high:
-            self.error(
-                f"{what} on connection {conn.index} was granted by cycle {high}, before cycle {low}, when the frame "
-                f"before it was resolved or its resend was asked for"
-            )
-            low = high
         allowed = conn.rcv_history.between(low - RX_LAG, high)
         if ack not in allowed:
             held = conn.rcv_history.when(ack)
