@@ -238,6 +238,9 @@ class Connection:
         self.probe_optional = 0
         self.probe_cycle = 0  # earliest cycle of the expiry that asked for the probe
         self.fin_received = False
+        self.nxt_before_end = None  # snd_nxt before the last good message frame end
+        self.last_end = -100  # cycle of that end
+        self.recent_shape = -100  # last cycle a segment shaped as a duplicate ACK, with nothing outstanding, may apply
         self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
         self.previous_go_back = ([], 0, -1)  # what was left of the go-back before, its start, and its last cycle
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
@@ -1083,7 +1086,8 @@ class EngineModel:
         if bit and must_low:
             self.error(f"o_conn_ready[{c}] high without room or not established")
         elif not bit and must_high:
-            self.error(f"o_conn_ready[{c}] low with room on an established connection")
+            held = [(m.serial, m.end, m.release_cycle, m.release_high, m.resend_asked) for m in self.conns[c].buffer[-4:]]
+            self.error(f"o_conn_ready[{c}] low with room on an established connection; last held {held}")
 
     def check_conn_ready_vector(self, cycle, vector):
         for c in range(self.connections):
@@ -1554,6 +1558,17 @@ class EngineModel:
 
         if not abort:
             m.seq = conn.snd_gnt
+            conn.nxt_before_end, conn.last_end = conn.snd_nxt, end_cycle
+            if conn.recent_shape >= end_cycle + 1 and conn.snd_una == conn.snd_nxt:
+                # A segment that found nothing outstanding may have been applied after this end, as a duplicate ACK.
+                self.loosen(Counter.DUP_ACKS, above=1)
+                conn.loose.add(ConnReg.STATE)
+                if conn.dup_count == 2 and conn.fast is None:
+                    self.loosen(Counter.FAST_RETRANSMITS, above=1)
+                    conn.fast = m
+                    m.resend_asked = True
+                    conn.fast_optional = True
+                    conn.fast_cycles = (end_cycle, end_cycle + FRAME_LAG)
             conn.snd_gnt = conn.snd_nxt = (conn.snd_nxt + m.length) & MASK32
             conn.sent_bytes += m.payload
             m.state = SENT
@@ -1844,13 +1859,20 @@ class EngineModel:
             self._expire(conn, optional=timer.expire_high >= visible)
             if not conn.live:
                 return False
-        duplicate = (
+        shape = (
             not segment.flags & (TCP_SYN | TCP_FIN | TCP_RST)
             and segment.payload_length == 0
             and ack == conn.snd_una
             and segment.window << conn.scale == conn.snd_wnd
-            and conn.snd_una != conn.snd_nxt
         )
+        duplicate = shape and conn.snd_una != conn.snd_nxt
+        # A frame end applied in the same few cycles may come before or after the segment, and decide whether
+        # anything was outstanding when it was applied.
+        undecided = False
+        if shape and duplicate and conn.snd_una == conn.nxt_before_end and conn.last_end + FRAME_LAG >= visible:
+            undecided = True
+        if shape and not duplicate:
+            conn.recent_shape = high
         advanced = seq_diff(ack, conn.snd_una) > 0
         if advanced:
             self._ack_advance(conn, ack, visible, high)
@@ -1863,7 +1885,7 @@ class EngineModel:
                 conn.wl2 = ack
         conn.edge_history.set(visible, (conn.snd_una, conn.snd_wnd))
         if duplicate:
-            self._duplicate_ack(conn, visible)
+            self._duplicate_ack(conn, visible, undecided)
         if advanced:
             if conn.snd_una != conn.snd_nxt:
                 self._start_timer(conn, visible, high)
@@ -1907,11 +1929,24 @@ class EngineModel:
         conn.go_back = kept
         conn.withdrawn = [entry for entry in conn.withdrawn if entry[1] >= self.cycle - 4 * SETTLE]
 
-    def _duplicate_ack(self, conn, visible):
+    def _duplicate_ack(self, conn, visible, undecided=False):
         self.count(Counter.DUP_ACKS)
+        if undecided:
+            self.loosen(Counter.DUP_ACKS, below=1)
+            conn.loose.add(ConnReg.STATE)
         if conn.dup_count >= 3:
             return
         conn.dup_count += 1
+        if undecided and conn.dup_count == 3:
+            self.loosen(Counter.FAST_RETRANSMITS, below=1)
+            head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
+            if head is not None and not conn.go_back_active:
+                self.count(Counter.FAST_RETRANSMITS)
+                conn.fast = head
+                head.resend_asked = True
+                conn.fast_optional = True
+                conn.fast_cycles = (visible, visible + RX_LAG - 1)
+            return
         surely_in_go_back = conn.recover_low is not None and seq_diff(conn.snd_una, conn.recover_low) < 0
         if conn.dup_count == 3 and not surely_in_go_back:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
