@@ -1086,8 +1086,10 @@ class EngineModel:
         if bit and must_low:
             self.error(f"o_conn_ready[{c}] high without room or not established")
         elif not bit and must_high:
-            held = [(m.serial, m.end, m.release_cycle, m.release_high, m.resend_asked) for m in self.conns[c].buffer[-4:]]
-            self.error(f"o_conn_ready[{c}] low with room on an established connection; last held {held}")
+            self.error(
+                f"o_conn_ready[{c}] low with room on an established connection (words and descriptors held at most "
+                f"{self._buffer_use(c, cycle)[2:]} of {self.buffer_words} and {DESCRIPTORS})"
+            )
 
     def check_conn_ready_vector(self, cycle, vector):
         for c in range(self.connections):
