@@ -202,6 +202,7 @@ class Connection:
         self.open_cycle = None
         self.close_low = self.close_high = None
         self.change_cycle = None  # last cycle in which the connection left the established state
+        self.life = []  # (first cycle, live, generation, endpoints) at each open and close
         self.clear_state(0)
 
     def clear_state(self, cycle):
@@ -244,6 +245,22 @@ class Connection:
         self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
         self.previous_go_back = ([], 0, -1)  # what was left of the go-back before, its start, and its last cycle
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
+
+    @property
+    def endpoints(self):
+        return (self.remote_ip, self.remote_port, self.local_port)
+
+    def mark_life(self, cycle):
+        self.life.append((cycle, self.live, self.generation, self.endpoints))
+
+    def life_at(self, cycle):
+        """(live, generation, endpoints) as a frame classified in the given cycle saw them."""
+        if cycle is None:
+            return self.live, self.generation, self.endpoints
+        for start, live, generation, endpoints in reversed(self.life):
+            if start <= cycle:
+                return live, generation, endpoints
+        return False, 0, None
 
     @property
     def established(self):
@@ -691,6 +708,7 @@ class EngineModel:
         conn.edge_history = History(cycle + 1, (conn.snd_una, conn.snd_wnd))
         conn.pending_history = History(cycle + 1, PENDING_CLEAR)
         conn.last_grant_low = cycle + 1
+        conn.mark_life(cycle + 1)
         self.notify("open", c)
 
     def drain(self, c, cycle):
@@ -707,6 +725,7 @@ class EngineModel:
         was_established = conn.established
         conn.state = state
         conn.close_low, conn.close_high = low, high
+        conn.mark_life(low)
         if was_established:
             conn.change_cycle = high
         conn.drain_low = None
@@ -1622,8 +1641,9 @@ class EngineModel:
 
     # RECEIVE
 
-    def classify(self, data):
-        """The connection a received frame belongs to, or None for the host stream, from its first three beats."""
+    def classify(self, data, cycle=None):
+        """The connection a received frame belongs to, or None for the host stream, from its first three beats as
+        the connections stood in the given cycle (by default the current one)."""
         data = bytes(data)
         if beats(len(data)) < CLASSIFY_BEATS:
             return None, None
@@ -1642,12 +1662,8 @@ class EngineModel:
         source_port = int.from_bytes(head[34:36], "big")
         destination_port = int.from_bytes(head[36:38], "big")
         for conn in self.conns:
-            if (
-                conn.live
-                and source_ip == conn.remote_ip
-                and source_port == conn.remote_port
-                and destination_port == conn.local_port
-            ):
+            live, generation, endpoints = conn.life_at(cycle)
+            if live and endpoints == (source_ip, source_port, destination_port):
                 return conn, parse_segment(data)
         return None, None
 
@@ -1754,7 +1770,8 @@ class EngineModel:
         if oversize:
             self.count(Counter.RX_OVERSIZE)
             self.irq(Irq.RX_ERROR)
-        conn, segment = self.classify(data)
+        conn, segment = self.classify(data, first_cycle + CLASSIFY_BEATS - 1)
+        stale = conn is not None and (not conn.live or conn.life_at(first_cycle + CLASSIFY_BEATS - 1)[1] != conn.generation)
         for other in self.conns:
             if other.drain_low is not None and other.live and conn in (None, other) and first_cycle >= other.drain_low - RX_LAG:
                 if self._tuple_of(other, data):
@@ -1789,6 +1806,16 @@ class EngineModel:
             self.count(Counter.RX_BAD_CHECKSUM)
             self.irq(Irq.RX_ERROR)
         control = good and segment.flags & (TCP_SYN | TCP_RST)
+        if stale:
+            # Classified for a generation that has closed since, so it reaches a connection it cannot change.
+            if not room:
+                self.count(Counter.RX_DROP_APP_ROOM)
+                self.irq(Irq.RX_ROOM)
+            elif declared:
+                self.app_fifo.append(StoredSegment(first_cycle, last_cycle, 0, words(declared) + 1, False))
+                self.app_fifo[-1].done_cycle = last_cycle
+            self.notify("rx_stale", (conn.index, segment))
+            return
         if not room:
             self.count(Counter.RX_DROP_APP_ROOM)
             self.irq(Irq.RX_ROOM)

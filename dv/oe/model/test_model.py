@@ -1353,6 +1353,26 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.outstanding(), [])
         self.assertClean(bench)
 
+    def test_segment_classified_before_an_abort_ends_after_the_reopen(self):
+        # The segment's third beat is before the ABORT, so it belongs to generation 1 and cannot change generation 2.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        frame = bench.peer_frame(0, RCV_START, SND_START + 5000, bytes(300))
+        first = bench.cycle
+        bench.idle_until(first + 3)
+        bench.command(Opcode.ABORT, 0)
+        bench.command(Opcode.OPEN, 0)
+        bench.idle_until(first + 20)
+        m.begin_cycle(bench.cycle)
+        m.rx_frame(first, bench.cycle, frame, False)
+        bench.step()
+        conn = m.conns[0]
+        self.assertEqual((conn.generation, conn.pending, conn.rcv_nxt), (2, PENDING_CLEAR, RCV_START))
+        self.assertEqual((m.counters[Counter.RX_APP_SEGMENTS], len(m.host_expected), len(m.app_expected)), (1, 0, 0))
+        bench.engine_frame(0, b"", bench.cycle + 3)
+        self.assertErrors(bench, "without a pending ACK")
+
     def test_late_pass_and_late_cancel(self):
         bench = Bench()
         m = bench.model
