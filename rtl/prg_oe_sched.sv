@@ -277,6 +277,14 @@ module prg_oe_sched
     logic [GENERATION_W-1:0] generation_r;
     logic [RETX_STALE_CYCLES-1:0] retx_taken_r;
     logic [SEQ_W-1:0] probe_seq_r;
+    logic [RETRY_W-1:0] retries_r;
+    logic dup_third_r;
+    logic [SEQ_W-1:0] resent_end_r;  // end of the last retransmission granted
+    logic [SEQ_W-1:0] resent_behind;
+    logic go_back_started_r;
+    logic go_back_owed_r;
+    logic fast_owed_r;
+    logic resend_owed;
 
     msg_head_t head;
     retx_head_t retx;
@@ -365,7 +373,49 @@ module prg_oe_sched
     assign retx_stale = retx_taken_now || retx_taken_r != '0;
     assign retx_request[conn] = live[conn] && !unresolved && !retx_stale && retx.valid
         && retx.generation == view.generation;
-    assign retx_first = retx_request[conn] || retx_stale;
+    assign retx_first = retx_request[conn] || retx_stale || resend_owed;
+
+    // RESENDS OWED
+    // Between the messages of a walk, and for a few cycles after its start, the send buffer
+    // shows no head, so the connection's other frames are held while the view says that bytes
+    // before the recover point are still to be resent. A go-back start shows as a higher retry
+    // count, and a fast retransmission as a third duplicate ACK outside a go-back.
+    logic go_back_start;
+    logic fast_start;
+
+    assign go_back_start = live[conn] && view.retries != retries_r && view.retries != '0;
+    assign fast_start = live[conn] && view.dup_count == '1 && !dup_third_r && !view.go_back;
+    assign resend_owed = go_back_start || go_back_started_r || go_back_owed_r || fast_start
+        || fast_owed_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || restart) begin
+        go_back_started_r <= 1'b0;
+        go_back_owed_r    <= 1'b0;
+        fast_owed_r       <= 1'b0;
+      end else begin
+        go_back_started_r <= go_back_start;
+        go_back_owed_r <= view.go_back && resent_behind[SEQ_W-1];
+        if (fast_start) begin
+          fast_owed_r <= 1'b1;
+        end else if (retx_taken_now || view.dup_count != '1) begin
+          fast_owed_r <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      retries_r   <= view.retries;
+      dup_third_r <= view.dup_count == '1;
+      if (go_back_start) begin
+        resent_end_r <= view.snd_una;
+      end else if (retx_taken_now) begin
+        resent_end_r <= grant_r.seq + SEQ_W'(grant_r.length);
+      end
+    end
+
+    // Negative while the last resend ends below the recover point
+    assign resent_behind = resent_end_r - view.recover;
 
     // A message whose frame was aborted for a late verdict is sent again only after a pass,
     // because another speculative frame would most likely be late as well.
@@ -544,15 +594,7 @@ module prg_oe_sched
     // The other fields of the view belong to the registers and the connection table
     logic unused_view;
     assign unused_view = ^{
-      view.snd_nxt,
-      view.fin_received,
-      view.go_back,
-      view.dup_count,
-      view.retries,
-      view.backoff,
-      view.timer_running,
-      view.timer_ticks,
-      view.recover
+      view.snd_nxt, view.fin_received, view.backoff, view.timer_running, view.timer_ticks
     };
 
     // ASSERTIONS
