@@ -1977,6 +1977,8 @@ class EngineModel:
                 conn.fast_cycles = (visible, visible + RX_LAG - 1)
             return
         surely_in_go_back = conn.recover_low is not None and seq_diff(conn.snd_una, conn.recover_low) < 0
+        if conn.dup_count == 3 and surely_in_go_back:
+            self.notify("third_duplicate_in_go_back", (conn.index, [e[0].serial for e in conn.go_back]))
         if conn.dup_count == 3 and not surely_in_go_back:
             head = next((m for m in conn.buffer if m.end == SENT and seq_diff((m.seq + m.length) & MASK32, conn.snd_una) > 0), None)
             if head is not None and conn.go_back_active:
