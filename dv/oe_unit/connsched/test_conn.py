@@ -385,6 +385,26 @@ async def duplicate_acks(dut):
         starts += bench.out.retransmit_start[conn]
     bench.expect("fast retransmissions during a go-back", starts, 0)
     bench.expect("duplicate count during a go-back", bench.seen[conn]["dup_count"], 3)
+
+    # The third duplicate applied in the expiry tick: the go-back alone starts
+    await bench.send_message(conn, 30)
+    await bench.send_message(conn, 30)
+    await bench.send(conn, ack=bench.view(conn).snd_una + 50)
+    bench.expect("go-back ended by the ACK at the recover point", bench.view(conn).go_back, 0)
+    for _ in range(2):
+        await bench.send(conn)
+    bench.expect("duplicates before the expiry", bench.view(conn).dup_count, 2)
+    await bench.until(lambda: bench.view(conn).timer_ticks == 1 and bench.next_tick(conn) > 3, 40 * TICK_CYCLES,
+                      "last tick")
+    while bench.next_tick(conn) != 1:
+        await bench.step()
+    await bench.step(summary=bench.segment(conn))
+    await bench.step()
+    bench.expect("retransmission start at the expiry", bench.out.retransmit_start[conn], 1)
+    bench.expect("a go-back, not a fast retransmission", bench.out.retransmit_single[conn], 0)
+    bench.expect("no fast retransmission counted", bench.out.events["fast_retransmit"], 0)
+    bench.expect("timeout counted", bench.out.events["timeout"], 1)
+    bench.expect("duplicate counted", bench.out.events["dup_ack"], 1)
     bench.finish()
 
 
@@ -528,6 +548,15 @@ async def drain_and_abort(dut):
     bench.expect("timer after an old frame end", bench.view(conn).timer_running, 0)
     await bench.send_message(conn, 16)
     bench.expect("snd_nxt after a frame end of the new generation", bench.view(conn).snd_nxt, (nxt + 16) & MASK32)
+    # An ABORT in a segment's second cycle leaves its writes undone
+    rcv = bench.view(conn).rcv_nxt
+    await bench.step(summary=bench.segment(conn, payload=20, ack=bench.view(conn).snd_nxt))
+    await bench.step(command=dict(kind=ABORT, conn=conn))
+    bench.expect("rcv_nxt after a segment cut by an ABORT", bench.view(conn).rcv_nxt, rcv)
+    bench.expect("no release for a segment cut by an ABORT", bench.out.release, None)
+    await bench.open(conn)
+    await bench.send_message(conn, 16)
+
     # A DRAIN in the cycle of the tick with an empty buffer ends the drain at once
     bench.empty[conn] = 1
     while bench.next_tick(conn) != 0:
