@@ -438,6 +438,14 @@ async def window_probe(dut):
     await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=200)
     await bench.steps(2)
     bench.expect("request withdrawn when the head fits", bench.view(conn).probe, 0)
+    # A head exactly as long as the window fits: the timer runs out and stays stopped
+    await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=80)
+    await bench.until(lambda: not bench.view(conn).timer_running, 8 * TICK_CYCLES, "timer stop")
+    await bench.steps(2 * TICK_CYCLES)
+    bench.expect("timer with a head that fits exactly", bench.view(conn).timer_running, 0)
+    await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=79)
+    await bench.steps(2)
+    bench.expect("timer with a head one byte too long", bench.view(conn).timer_running, 1)
     bench.heads[conn] = dict(valid=0, complete=0, dropped=0, length=0)
     bench.finish()
 
