@@ -12,10 +12,16 @@ const
   PIPE: 1;                     -- frame in flight
   DUP_THRESHOLD: 3;
   RST_BUDGET: 1;
+  DRAINS: 0;                   -- DRAIN commands
+  ABORTS: 0;                   -- ABORT commands
+  REOPENS: 0;                  -- OPEN commands after a close
+  REOPEN_ISS: 2;               -- sequence numbers of the reopened connection
+  REOPEN_PEER_ISS: 4;
   GAP_MSG: 1;                  -- the one message that may end with a gap
   PROBE: true;                 -- zero-window probe on timer expiry
   WINDOW_ON_ADVANCE: true;     -- window taken from every ACK that advances snd_una
   WITHDRAW_FAST_RTX: true;     -- an advancing ACK cancels a fast retransmission not yet granted
+  DRAIN_WAITS_ACK: true;       -- a drain also waits for no pending ACK and no frame in flight
 
 type
   Seq: 0..SEQ_MOD - 1;
@@ -35,11 +41,12 @@ type
     M_ACKED,                   -- end states from here on
     M_CANCELLED,
     M_DROPPED,
-    M_RESET
+    M_RESET,
+    M_ABORTED
   };
   Verdict: enum { V_NONE, V_WAIT, V_PASS, V_CANCEL };
   FrameKind: enum { F_NEW, F_RTX, F_ACK };
-  ConnState: enum { C_ESTABLISHED, C_RESET };
+  ConnState: enum { C_ESTABLISHED, C_DRAINING, C_CLOSED, C_RESET };
 
   Message: record
     state: MsgState;
@@ -100,6 +107,12 @@ var
   peer_rst_left: 0..RST_BUDGET;
   peer_resetting: boolean;     -- answers a challenge ACK with an exact RST
 
+  -- SOFTWARE
+  drains: 0..DRAINS;
+  aborts: 0..ABORTS;
+  reopens: 0..REOPENS;
+  peer_start: Seq;             -- peer send sequence of the current connection
+
 -- SEQUENCE ARITHMETIC
 function dist(a: Seq; b: Seq): Seq;
 begin
@@ -123,7 +136,20 @@ end;
 
 function is_end(s: MsgState): boolean;
 begin
-  return s = M_ACKED | s = M_CANCELLED | s = M_DROPPED | s = M_RESET;
+  return s = M_ACKED | s = M_CANCELLED | s = M_DROPPED | s = M_RESET | s = M_ABORTED;
+end;
+
+function live(): boolean;
+begin
+  return conn = C_ESTABLISHED | conn = C_DRAINING;
+end;
+
+function held(): boolean;
+begin
+  for m: MsgId do
+    if msg[m].state != M_ABSENT & !is_end(msg[m].state) then return true; endif;
+  endfor;
+  return false;
 end;
 
 function length_of(m: MsgId): Length;
@@ -187,7 +213,8 @@ begin
   for m: MsgId do
     if !is_end(msg[m].state) | msg[m].verdict = V_WAIT then return false; endif;
   endfor;
-  return conn = C_RESET | (peer_snd_una = add(PEER_ISS, PEER_BYTES) & !pending_ack);
+  return conn = C_RESET | conn = C_CLOSED
+         | (conn = C_ESTABLISHED & peer_snd_una = add(peer_start, PEER_BYTES) & !pending_ack);
 end;
 
 procedure push_frame(k: FrameKind; m: MsgRef; s: Seq);
@@ -288,12 +315,13 @@ begin
   undefine msg[m].seq;
 end;
 
-procedure connection_reset();
+procedure close_connection(next: ConnState; reason: MsgState);
 begin
-  conn := C_RESET;
+  conn := next;
   for m: MsgId do
     if msg[m].state != M_ABSENT & !is_end(msg[m].state) then
-      end_message(m, M_RESET);
+      -- A message still arriving is dropped, not discarded.
+      if msg[m].complete then end_message(m, reason); else end_message(m, M_DROPPED); endif;
     endif;
   endfor;
   for p: PipeIndex do
@@ -366,7 +394,7 @@ endruleset;
 
 -- SCHEDULER
 rule "discard head"
-  conn = C_ESTABLISHED & head_unsent() != 0
+  live() & head_unsent() != 0
   & (msg[head_unsent()].verdict = V_CANCEL | msg[head_unsent()].dropped)
 ==>
 var h: MsgId;
@@ -376,7 +404,7 @@ begin
 endrule;
 
 rule "grant retransmission"
-  conn = C_ESTABLISHED & pipe_count() < PIPE & !unresolved() & rtx_ready()
+  live() & pipe_count() < PIPE & !unresolved() & rtx_ready()
 ==>
 var m: MsgRef;
 var s: Seq;
@@ -398,7 +426,7 @@ begin
 endrule;
 
 rule "grant new message"
-  conn = C_ESTABLISHED & pipe_count() < PIPE & !unresolved() & !rtx_ready() & new_ready()
+  live() & pipe_count() < PIPE & !unresolved() & !rtx_ready() & new_ready()
 ==>
 var h: MsgId;
 begin
@@ -410,7 +438,7 @@ begin
 endrule;
 
 rule "grant pure ACK"
-  conn = C_ESTABLISHED & pipe_count() < PIPE & !unresolved() & !rtx_ready() & !new_ready()
+  live() & pipe_count() < PIPE & !unresolved() & !rtx_ready() & !new_ready()
   & pending_ack
 ==>
 begin
@@ -462,7 +490,7 @@ endrule;
 
 -- TIMERS
 rule "retransmission timer expiry"
-  conn = C_ESTABLISHED & snd_una != snd_nxt & !goback
+  live() & snd_una != snd_nxt & !goback
 ==>
 begin
   goback := true;
@@ -470,7 +498,7 @@ begin
 endrule;
 
 rule "zero-window probe"
-  PROBE & conn = C_ESTABLISHED & snd_una = snd_nxt & snd_una = snd_gnt
+  PROBE & live() & snd_una = snd_nxt & snd_una = snd_gnt
   & head_unsent() != 0 & !pending_ack
   & msg[head_unsent()].verdict != V_CANCEL & !msg[head_unsent()].dropped
   & dist(snd_una, add(snd_gnt, length_of(head_unsent()))) > snd_wnd
@@ -493,11 +521,11 @@ ruleset i: SlotIn do
       s := to_engine[i];
       clear_in(i);
 
-      if conn = C_RESET then
-        -- Segments after a reset go to the host and change nothing here.
+      if !live() then
+        -- Segments after a close go to the host and change nothing here.
       elsif s.rst then
         if s.seq = rcv_nxt then
-          connection_reset();
+          close_connection(C_RESET, M_RESET);
         elsif in_window(s.seq, rcv_nxt, RCV_WND) then
           pending_ack := true;
         endif;
@@ -613,7 +641,7 @@ ruleset i: SlotOut do
           for k: MsgId do
             if k < m then
               assert peer_got[k] | msg[k].state = M_CANCELLED | msg[k].state = M_DROPPED
-                     | msg[k].state = M_RESET "message accepted out of order";
+                     | msg[k].state = M_RESET | msg[k].state = M_ABORTED "message accepted out of order";
             endif;
           endfor;
           peer_got[m] := true;
@@ -642,7 +670,7 @@ ruleset i: SlotOut do
 endruleset;
 
 rule "peer application reads"
-  peer_unread > 0
+  live() & peer_unread > 0
 ==>
 begin
   peer_unread := peer_unread - 1;
@@ -650,7 +678,7 @@ begin
 endrule;
 
 rule "peer sends data"
-  dist(PEER_ISS, peer_snd_nxt) < PEER_BYTES
+  live() & dist(peer_start, peer_snd_nxt) < PEER_BYTES
 ==>
 begin
   send_to_engine(false, peer_snd_nxt, peer_rcv_nxt, 1);
@@ -658,7 +686,7 @@ begin
 endrule;
 
 rule "peer retransmits"
-  peer_snd_una != peer_snd_nxt
+  live() & peer_snd_una != peer_snd_nxt
 ==>
 begin
   send_to_engine(false, peer_snd_una, peer_rcv_nxt, 1);
@@ -666,7 +694,7 @@ endrule;
 
 ruleset offset: 0..1 do
   rule "peer sends RST"
-    peer_rst_left > 0
+    live() & peer_rst_left > 0
   ==>
   begin
     -- Offset 0 is exact only when the engine has every peer byte.
@@ -675,6 +703,57 @@ ruleset offset: 0..1 do
     peer_resetting := offset = 0;
   endrule;
 endruleset;
+
+-- SOFTWARE COMMANDS
+rule "drain"
+  conn = C_ESTABLISHED & drains > 0
+==>
+begin
+  drains := drains - 1;
+  conn := C_DRAINING;
+end;
+
+rule "drain ends"
+  conn = C_DRAINING & !held() & (DRAIN_WAITS_ACK -> !pending_ack & pipe_count() = 0)
+==>
+begin
+  assert !pending_ack "drain ends with a received segment unacknowledged";
+  assert pipe_count() = 0 "drain ends with a frame in flight";
+  close_connection(C_CLOSED, M_ABORTED);
+end;
+
+rule "abort"
+  live() & aborts > 0
+==>
+begin
+  aborts := aborts - 1;
+  close_connection(C_CLOSED, M_ABORTED);
+end;
+
+rule "reopen"
+  !live() & reopens > 0
+==>
+begin
+  -- The new handshake and its sequence numbers keep old segments out, so the network
+  -- starts empty.
+  reopens := reopens - 1;
+  conn := C_ESTABLISHED;
+  snd_una := REOPEN_ISS;
+  snd_gnt := REOPEN_ISS;
+  snd_nxt := REOPEN_ISS;
+  snd_wnd := PEER_BUFFER;
+  snd_wl1 := (REOPEN_PEER_ISS - 1 + SEQ_MOD) % SEQ_MOD;
+  snd_wl2 := REOPEN_ISS;
+  rcv_nxt := REOPEN_PEER_ISS;
+  for i: SlotOut do clear_out(i); endfor;
+  for i: SlotIn do clear_in(i); endfor;
+  peer_rcv_nxt := REOPEN_ISS;
+  peer_unread := 0;
+  peer_snd_una := REOPEN_PEER_ISS;
+  peer_snd_nxt := REOPEN_PEER_ISS;
+  peer_start := REOPEN_PEER_ISS;
+  peer_resetting := false;
+end;
 
 -- END OF RUN
 rule "run finished"
@@ -725,6 +804,10 @@ begin
   peer_snd_nxt := PEER_ISS;
   peer_rst_left := RST_BUDGET;
   peer_resetting := false;
+  peer_start := PEER_ISS;
+  drains := DRAINS;
+  aborts := ABORTS;
+  reopens := REOPENS;
 end;
 
 -- INVARIANTS
@@ -736,3 +819,6 @@ invariant "granted bytes within the peer right edge"
 
 liveness "every message resolved and every peer byte acknowledged"
   next_msg = MSGS & all_resolved();
+
+invariant "a closed connection holds no message"
+  live() | !held();
