@@ -227,6 +227,7 @@ package prg_oe_pkg;
     logic [DESC_INDEX_W-1:0] desc;
     logic [SEQ_W-1:0] ack;  // acknowledgement number the frame carried
     logic [GENERATION_W-1:0] generation;
+    logic stale;  // its connection closed after the grant, so the end changes nothing
   } frame_done_t;
 
   // Head discard by the scheduler: cancelled or dropped message never sent
@@ -256,6 +257,7 @@ package prg_oe_pkg;
     logic                        checksum_ok;     // IP header and TCP checksums
     logic                        fcs_ok;
     logic                        stored;          // payload written to the app FIFO
+    logic                        stale;           // connection closed since classification
   } seg_summary_t;
 
   // Delivery decision for one stored segment, in frame order
@@ -296,6 +298,7 @@ package prg_oe_pkg;
     logic                    fin_received;
     logic                    go_back;        // snd_una below the recover point
     logic                    probe;          // window probe requested
+    logic                    probe_wanted;   // head held by the window, nothing outstanding
     logic [DUP_COUNT_W-1:0]  dup_count;
     logic [RETRY_W-1:0]      retries;
     logic [BACKOFF_W-1:0]    backoff;

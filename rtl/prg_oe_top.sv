@@ -337,6 +337,7 @@ module prg_oe_top
       .i_local_ip        (local_ip),
       .i_conn_setup      (conn_setup),
       .i_conn_open       (conn_live),
+      .i_close           (close),
       .o_summary_valid   (summary_valid),
       .o_summary         (summary),
       .o_app_fifo_valid  (app_fifo_valid),
