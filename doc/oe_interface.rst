@@ -568,21 +568,26 @@ started with T ticks expires in its T-th tick after the start, between
    * - a message frame ends good while the timer is stopped
      - started
    * - an ACK advances snd_una
-     - backoff and retries become 0; restarted if snd_una ≠ snd_nxt, else
-       stopped unless a probe is wanted
+     - backoff and retries become 0; restarted if snd_una ≠ snd_nxt, with
+       snd_nxt taken after a frame end of the same cycle, else stopped unless
+       a probe is wanted
    * - expiry with snd_una ≠ snd_nxt
      - retries + 1; if retries then exceeds RETRY_LIMIT the connection fails,
        otherwise a go-back starts, backoff becomes min(backoff + 1,
-       BACKOFF_LIMIT) and the timer restarts (TIMEOUTS)
+       BACKOFF_LIMIT) and the timer restarts (TIMEOUTS, also for the expiry
+       that fails the connection)
    * - a window probe is wanted while the timer is stopped
      - started
    * - expiry with snd_una = snd_nxt and a probe wanted
      - a probe is requested, backoff becomes min(backoff + 1, BACKOFF_LIMIT)
        and the timer restarts; retries are not counted
+   * - expiry with snd_una = snd_nxt and no probe wanted
+     - stopped
    * - the connection closes or is opened
      - stopped; backoff and retries become 0
 
-Go-back. At an expiry the recover point becomes snd_nxt. The engine then
+Go-back. At an expiry the recover point becomes snd_nxt (as it stood before a
+frame end of the same cycle), and OPEN sets it to SND_START. The engine then
 resends, in message order, every message that ended good and is not wholly
 acknowledged, from the message that holds snd_una up to the recover point.
 A message that an ACK covers before its retransmission is granted is
@@ -651,7 +656,11 @@ order, in two steps.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
 snd_una becomes SEG.ACK, and the send buffer releases the messages that are
-now wholly acknowledged. If SEG.ACK is above snd_nxt the segment is ignored
+now wholly acknowledged, oldest first, one per cycle. A message is released
+only while no frame that is granted or on the MAC stream reads it, and not
+while it is offered for a retransmission, because a frame granted before the
+ACK may still read its bytes. Its room returns to ``o_conn_ready`` after the
+release. If SEG.ACK is above snd_nxt the segment is ignored
 except that the pending ACK is set. If snd_una ≤ SEG.ACK ≤ snd_nxt the window
 is updated as RFC 9293 section 3.10.7.4 describes, with SND.WL1 and SND.WL2:
 snd_wnd becomes SEG.WND shifted left by the connection's peer scale. The
@@ -805,8 +814,10 @@ Software moves a connection with commands. OPEN makes a closed, reset or
 failed connection established with a generation one higher. DRAIN makes an
 established connection draining. A draining connection is closed once its
 send buffer holds no message, that is once every message it accepted is
-acknowledged or cancelled. The close happens in the connection's first tick
-in which its send buffer is empty, and raises IRQ_STATUS bit 4. A draining
+acknowledged or cancelled, and no ACK is pending. The close happens in the
+connection's first tick in which its send buffer is empty and its pending ACK
+clear, and raises IRQ_STATUS bit 4. Waiting for the pending ACK keeps a drain
+from ending with the peer's last bytes unacknowledged. A draining
 connection that passes the retry limit fails instead. ABORT closes an
 established or draining connection at once.
 
@@ -816,8 +827,14 @@ A close is the change from live to closed, reset or failed. At a close:
   by the reason (MSG_DISCARDED_ABORT, MSG_DISCARDED_RESET or
   MSG_DISCARDED_FAILED);
 * a frame of the connection that is granted or on the MAC stream is sent
-  whole and ends with the abort mark;
-* a message in progress on the input is dropped (MSG_DROP_CONN);
+  whole and ends with the abort mark, unless its last beat was first offered
+  before the close cycle (its mark is then already latched, and the frame can
+  end good, so the peer can hold a message that is counted as discarded);
+* the end of such a frame changes nothing, whatever its mark;
+* a message in progress on the input is dropped (MSG_DROP_CONN, IRQ_STATUS
+  bit 0);
+* a segment classified for the connection before the close and not yet
+  applied has no effect;
 * the verdicts of its speculative messages are still taken in order and then
   have no effect;
 * the timer stops, and the pending ACK, duplicate ACK count, FIN received and
@@ -833,9 +850,10 @@ acknowledged (MSG_ACKED), cancelled (MSG_CANCELLED) or discarded at a close
 it, a few cycles after the ACK that covers it (one message per cycle). A
 message covered by an ACK but not yet released when its connection closes
 counts as discarded, so MSG_ACCEPTED equals the sum of the end-state counters
-and the messages still held. A frame end, message
-end, verdict or segment of an earlier generation never changes a connection
-that has been opened again.
+and the messages still held. A frame end, message end, verdict or segment of
+an earlier generation never changes a connection that has been opened again.
+After an ABORT, SND_NXT is a lower bound of what the peer may hold, because
+the command takes effect before frames in flight end.
 
 Where requests meet
 -------------------
@@ -1181,8 +1199,8 @@ before its BVALID is lost, and events from the BVALID cycle on are counted.
      - frames sent, by kind (not counted in 12 or 13)
    * - 36-38
      - DUP_ACKS, FAST_RETRANSMITS, TIMEOUTS
-     - duplicate ACKs, fast retransmissions started, expiries with data
-       outstanding
+     - duplicate ACKs (every one, also past three), fast retransmissions
+       started, expiries with data outstanding
    * - 39-41
      - RX_RESETS, RX_CHALLENGES, RX_FINS
      - connections reset by the peer, challenge ACKs, in-order FINs
