@@ -737,8 +737,9 @@ FIN advances rcv_nxt by one more, sets the pending ACK, sets FIN received in
 the connection's STATE register and raises IRQ_STATUS bit 7 (RX_FINS). A FIN
 that is not in order is handled as the data table says, so a retransmitted FIN
 is wholly old and answered with an ACK. After a FIN the connection can still
-send. Payload of later segments is never delivered, and such a segment sets
-the pending ACK.
+send. Payload of later segments is never delivered. Such a segment sets the
+pending ACK, and counts in RX_OUT_OF_ORDER or RX_OLD only when its sequence
+number makes it out of order or wholly old.
 
 Duplicate ACKs
 ~~~~~~~~~~~~~~
