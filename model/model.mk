@@ -9,7 +9,9 @@ RUMUR_FLAGS = --threads $(MODEL_THREADS) --value-type int32_t --deadlock-detecti
 # build folder, so the committed model keeps its largest constants.
 model_size = -e 's/^\(  $(1):\) *[0-9a-z]*;/\1 $(2);/'
 
-MODEL_RUNS := messages_transmit messages_receive pipeline_transmit pipeline_receive
+MODEL_RUNS := messages_transmit messages_receive messages_lifecycle messages_drain \
+  pipeline_transmit pipeline_receive pipeline_retransmit pipeline_lifecycle \
+  pipeline_lifecycle_receive
 
 messages_transmit_SOURCE := model/oe/oe_messages.m
 messages_transmit_SIZE := $(call model_size,PEER_BYTES,0) $(call model_size,RST_BUDGET,0)
@@ -19,6 +21,24 @@ pipeline_transmit_SOURCE := model/oe/oe_pipeline.m
 pipeline_transmit_SIZE := $(call model_size,PEER_BYTES,0)
 pipeline_receive_SOURCE := model/oe/oe_pipeline.m
 pipeline_receive_SIZE := $(call model_size,MSGS,2) $(call model_size,PEER_BYTES,1)
+messages_lifecycle_SOURCE := model/oe/oe_messages.m
+messages_lifecycle_SIZE := $(call model_size,MSGS,2) $(call model_size,PEER_BYTES,0) \
+  $(call model_size,DRAINS,1) $(call model_size,ABORTS,1) $(call model_size,REOPENS,1)
+messages_drain_SOURCE := model/oe/oe_messages.m
+messages_drain_SIZE := $(call model_size,MSGS,1) $(call model_size,PEER_BYTES,1) \
+  $(call model_size,RST_BUDGET,0) $(call model_size,DRAINS,1) $(call model_size,ABORTS,1) \
+  $(call model_size,REOPENS,1)
+pipeline_retransmit_SOURCE := model/oe/oe_pipeline.m
+pipeline_retransmit_SIZE := $(call model_size,MSGS,2) $(call model_size,PEER_BYTES,0) \
+  $(call model_size,RETRANSMIT,true)
+pipeline_lifecycle_SOURCE := model/oe/oe_pipeline.m
+pipeline_lifecycle_SIZE := $(call model_size,MSGS,2) $(call model_size,PEER_BYTES,0) \
+  $(call model_size,CLOSES,1) $(call model_size,REOPENS,1) $(call model_size,RETRANSMIT,true) \
+  $(call model_size,EXPIRIES,1) $(call model_size,LOSSES,0)
+pipeline_lifecycle_receive_SOURCE := model/oe/oe_pipeline.m
+pipeline_lifecycle_receive_SIZE := $(call model_size,MSGS,1) $(call model_size,PEER_BYTES,1) \
+  $(call model_size,CLOSES,1) $(call model_size,REOPENS,1) $(call model_size,RETRANSMIT,true) \
+  $(call model_size,EXPIRIES,1)
 
 .PHONY: model model-tools $(addprefix model-,$(MODEL_RUNS))
 
