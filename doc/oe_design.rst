@@ -11,7 +11,8 @@ Units
 -----
 
 prg_oe_top only connects the units and forms ``o_conn_ready`` from the
-established connections and the send buffer's room.
+established connections and the send buffer's room, so a draining connection
+takes no message.
 
 .. list-table::
    :header-rows: 1
@@ -21,33 +22,39 @@ established connections and the send buffer's room.
      - State it owns
    * - prg_oe_txin
      - message framing and first-beat checks, due time, payload sum, verdict
-       port and verdict table
-     - verdict table and its order queue
+       port and verdict table, drop of a message in progress at a close
+     - verdict table with each entry's connection and generation, and its
+       order queue
    * - prg_oe_txbuf
      - send buffer, descriptor rings, head register per connection, payload
-       reads, release on acknowledgement, room
-     - payload, descriptor and length RAMs, ring pointers
+       reads, retransmission walks, release on acknowledgement with its hold,
+       room, empty flag, discard counts at a close
+     - payload, descriptor and length RAMs, ring pointers, walk registers
    * - prg_oe_sched
-     - eligibility, arbitration, grant register, head discards, rollback,
-       unresolved-frame tracking, window room
+     - eligibility of each frame kind, arbitration, grant register and its
+       kill mark, head discards, rollback, unresolved-frame tracking, resends
+       owed, window room
      - grant register, per-connection wait flags
    * - prg_oe_txframe, with prg_oe_txframe_csum, _host and _out
      - two frame slots, header beats and checksums, payload realignment, host
-       transmit buffer, MAC output register, abort mark, frame-end report
+       transmit buffer, MAC output register, abort mark and kill, frame-end
+       report
      - slots, payload queue, host transmit RAM, output and mark registers
    * - prg_oe_rxparse, with two prg_oe_rxfifo
-     - input register, classification, checksums, four-tuple match, app and
-       host FIFO writes, segment summary
+     - input register, classification, checksums, truncated and oversize
+       frames, four-tuple match, app and host FIFO writes, segment summary
      - both receive FIFOs, segment count
    * - prg_oe_rxout
      - decision queue, range delivery with trim, both output streams
      - decision queue, output FIFOs
    * - prg_oe_conn
-     - connection table, ACK and window processing, delivery decisions
-     - the sequence fields, pending ACK
+     - connection states and commands, ACK and window processing, duplicate
+       ACKs, RST, SYN and FIN, delivery decisions, retransmission timers,
+       go-back and fast retransmission starts, probes
+     - the sequence fields, pending ACK, timers, recover point
    * - prg_oe_csr
-     - AXI4-Lite registers, time base, setup fields, OPEN, counters,
-       interrupt
+     - AXI4-Lite registers, time base, setup fields, commands, timer
+       settings, counters, interrupt
      - registers, counters
 
 Transmit
@@ -162,7 +169,11 @@ Verdicts and the abort mark
 The verdict port is registered once, in the verdict table of prg_oe_txin.
 Each speculative first beat takes the lowest free entry, and a queue of
 entry indices (prg_fifo, 32 deep) keeps the order in which verdicts bind.
-``o_verdict_ready`` is high while that queue is not empty.
+``o_verdict_ready`` is high while that queue is not empty. An entry also
+records the connection and its generation at the first beat, and a frame end
+or a head discard ends an entry only when its index, connection and
+generation all match. An entry left behind by a closed connection can then
+never be ended by a message of the reopened one that took the same index.
 
 .. list-table::
    :header-rows: 1
@@ -177,8 +188,10 @@ entry indices (prg_fifo, 32 deep) keeps the order in which verdicts bind.
      - the verdict for the oldest waiting entry is transferred
 
 A message is done when it is dropped at its first beat, when its head is
-discarded, or when a frame of it ends good or ends as a dropped message.
-``o_msg_tready`` is low outside a message while all 32 entries are held.
+discarded, when a frame of it ends good or ends as a dropped message, or when
+its connection closes. The verdict of a closed connection's message is still
+taken in order and then frees its entry. ``o_msg_tready`` is low outside a
+message while all 32 entries are held.
 
 prg_oe_txframe_out decides the mark in the cycle the last beat is first
 valid. When the builder loads the last beat of a speculative frame it also
@@ -188,7 +201,8 @@ not-pass vector, one level of logic from the table registers. While the MAC
 stalls, the mark is copied into ``mark_forced_r`` and the select is cleared,
 so the mark holds whatever the table does. A frame is reported late when its
 entry was still waiting at that first offer. A message dropped after its
-grant forces the mark.
+grant forces the mark, and so does a close of the frame's connection (see
+Kill and stale marks). A killed frame is never reported late.
 
 Frame sequence
 ~~~~~~~~~~~~~~
@@ -236,6 +250,8 @@ into a signed delta first, so all three take effect in one add.
 - A good message frame end adds its length to snd_nxt through one shared
   adder, since one frame ends per cycle.
 
+Retransmission and probe frames change no pointer.
+
 Unresolved frames
 ~~~~~~~~~~~~~~~~~
 
@@ -259,14 +275,26 @@ A head whose frame was aborted for a late verdict is offered again only after
 a pass (``retry_held``), because a second speculative frame would most likely
 be late too. A cancel discards it.
 
+A close or an OPEN, seen as a new generation in the view, clears every wait
+flag and the room register of the connection (``restart``). Frames of the
+earlier generation still count in ``flight_r`` until they end.
+
 Arbitration and discards
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A connection requests a message frame when it is established, not held, its
-head is valid and due, not cancelled or dropped, and the window room holds
-it. Otherwise it requests a pure ACK when its pending ACK is set. The window
-room is snd_una + snd_wnd - snd_gnt, registered from the view, so the check
-in the arbitration cycle is one small compare. Connections are served round
+A live connection presents one frame kind at a time, in this order:
+
+- a retransmission, when the send buffer shows a retransmission head of the
+  live generation and no frame is unresolved;
+- a new message, when it is not held, its head is valid, current and due,
+  not cancelled or dropped, and the window room holds it;
+- a window probe, when the connection table requests one;
+- a pure ACK, when the pending ACK is set and no frame of the connection is
+  in flight.
+
+The window room is snd_una + snd_wnd - snd_gnt, registered from the view, so
+the check in the arbitration cycle is one small compare. The arbiter sees a
+single OR of the four requests per connection. Connections are served round
 robin from the one after the last served, and host and connection frames
 take turns while both wait.
 
@@ -326,11 +354,235 @@ goes when the credit covers its length or it is void. A message is void when
 its head was discarded or when the frame of a dropped message has ended.
 Lengths are fetched ahead into a three-entry queue per connection, so the
 walk reads registers only. Unsent and in-flight messages are never covered,
-because acknowledged bytes never pass the good frame ends.
+because acknowledged bytes never pass the good frame ends. The release walk
+also keeps the sequence number of the message at the release pointer
+(``release_seq_r``), adding the length of every message it frees that is not
+void. The retransmission walk starts from there.
 
 ``o_room`` is high when at most SEND_BUFFER / 16 - 16 words are used and
-fewer than 64 messages are held. An OPEN empties the rings and increments the
+fewer than 64 messages are held. ``o_empty`` is registered and is high when
+the ring holds no message and no message of the connection is in progress.
+An OPEN or a close empties the rings. An OPEN also increments the
 connection's 2-bit generation, which descriptors and frame ends carry.
+
+Retransmission
+--------------
+
+Timer
+~~~~~
+
+prg_oe_conn keeps per connection a 16-bit tick count, a running flag, a 4-bit
+backoff and a 4-bit retry count. The tick of connection c is the cycle in
+which TIME[7:0] equals c, so exactly one connection can tick in a cycle. Its
+fields are selected once, through a one-hot AND-OR, and the expiry is decided
+from them. A timer expires in its tick while running with one tick left. The
+timeout of every backoff step (RETRANSMIT_TIMEOUT shifted left by the step,
+0 taken as 1, saturated at 65,535) is held in sixteen registers, so a timer
+load is one multiplexer. A new setting reaches them one cycle after it is
+written.
+
+The timer follows the first of these that applies in a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Timer
+   * - OPEN or a close of the connection
+     - stopped, backoff and retries 0
+   * - an ACK that advances snd_una
+     - backoff and retries 0, restarted with the first timeout if a message
+       frame ends good in the same cycle, SEG.ACK differs from snd_nxt or a
+       probe is wanted, otherwise stopped; an expiry in the same tick has no
+       effect
+   * - expiry with data outstanding
+     - retries + 1, backoff + 1 up to BACKOFF_LIMIT, restarted with the new
+       timeout, a go-back started; the connection fails instead when the
+       retries would pass RETRY_LIMIT
+   * - expiry with nothing outstanding and a probe wanted
+     - backoff + 1 up to BACKOFF_LIMIT, restarted, a probe requested
+   * - other expiry
+     - restarted with the same timeout if a message frame ends good in the
+       same cycle, otherwise stopped
+   * - stopped, and a good message frame end or a probe wanted
+     - started with the timeout of the current backoff
+   * - tick while running
+     - one tick less
+
+"Outstanding" compares snd_una and snd_nxt as registered, so a frame that
+ends good in the cycle of the expiry is not part of the go-back, and the
+restarted timer covers it.
+
+Duplicate ACKs and the go-back start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A segment is found to be a duplicate ACK in its first cycle (see Connection
+table) and counted in the second, in a 2-bit count that saturates at three
+and is cleared by every advancing ACK. The third one starts a fast
+retransmission unless a go-back is in progress, the connection's timer
+expires with data outstanding in the same cycle, or the connection closes.
+
+At a go-back start the recover point takes snd_nxt as registered, and the
+go-back flag (STATE bit 10) is set. An advancing ACK at or past the recover
+point clears the flag. Either start sends ``o_retransmit_start`` to the send
+buffer one cycle later, with ``o_retransmit_single`` for a fast
+retransmission.
+
+Retransmission walk
+~~~~~~~~~~~~~~~~~~~
+
+Each connection of prg_oe_txbuf has a walk over its descriptor ring. A start
+puts the cursor at the release pointer (after a release of the same cycle),
+with the sequence number of that message, and sets the limit to the recover
+point for a go-back or to snd_una + 1 for a fast retransmission. A later
+start restarts the walk. The descriptor RAM is shared with the head refills:
+a refill after a take goes first, and other refills and walk reads take
+turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Walk state
+     - Step
+   * - WALK_IDLE
+     - no walk
+   * - WALK_NEED
+     - read the descriptor at the cursor, or stop when the cursor reaches the
+       send pointer, the message in progress or a restored head
+   * - WALK_LOADING
+     - descriptor read in flight
+   * - WALK_CHECK
+     - skip a void message; stop at the limit or at a dropped message; pass a
+       message that snd_una covers; otherwise show it
+   * - WALK_SHOW
+     - the message is presented as the retransmission head until its grant
+       event takes it or snd_una covers it, and the cursor then moves on
+
+The descriptor holds no sequence number, so the walk carries the number of
+the message at its cursor and adds the length of every message it passes.
+Every message below the limit has ended good, so its descriptor is written
+and its length is right. The sequence number is picked by one AND-OR after
+the adders, with the selects formed beside them, because the release add and
+the coverage compare would not fit in series.
+
+Coverage is tested against snd_una as the view shows it in the cycle, so a
+message that an ACK covered before its grant is never resent.
+
+Release hold
+~~~~~~~~~~~~
+
+The release walk frees nothing while a retransmission frame of the
+connection may still read the buffer: from the cycle of its grant event to
+its frame end (``flight_r``), and while the retransmission walk shows the
+message at the release pointer, which a grant may be taking. The hold
+delays the messages behind, because releases go oldest first. Message frames
+need no hold, because acknowledged bytes never pass the good frame ends.
+
+Scheduling
+~~~~~~~~~~
+
+A retransmission goes ahead of every other frame of its connection. The
+retransmission head is refreshed through the descriptor RAM after a take, so
+prg_oe_sched ignores it in the grant-event cycle and the two after it. The
+send buffer shows no head between the messages of a walk and for a few
+cycles after its start, so the scheduler also holds the connection's other
+frames while the view says resends are still owed:
+
+- from a go-back start, seen as a higher retry count, until the last resend
+  granted reaches the recover point or the go-back flag clears;
+- from a fast retransmission start, seen as a third duplicate ACK outside a
+  go-back, until its resend is taken or the count is cleared.
+
+A retransmission frame carries the sequence number of the message's first
+send, the current rcv_nxt and the payload sum from the descriptor. It is
+built like a message frame but never speculative, so its mark is never taken
+from the verdict table. It changes no sequence field and clears the pending
+ACK like any other good frame end (TX_RETRANSMIT_FRAMES).
+
+Window probes
+~~~~~~~~~~~~~
+
+A connection wants a probe when it is live, its head is valid, complete and
+not dropped, snd_una = snd_nxt = snd_gnt, and the head's length exceeds
+snd_wnd. With snd_gnt equal to snd_una this is the window check of the head.
+The flag is registered and is shown in STATE bit 11. A wanted probe starts
+the timer, and each expiry then requests a probe and raises the backoff.
+prg_oe_sched grants a probe frame with sequence number snd_una - 1, held in
+a register, since snd_una cannot move while nothing is outstanding. The
+grant event clears the request, and so does a head that fits or leaves.
+Probe frames count in TX_PROBE_FRAMES.
+
+Connection lifecycle
+--------------------
+
+Commands
+~~~~~~~~
+
+prg_oe_csr checks a command against the view when the write is performed and
+answers it in the next cycle. The command goes to prg_oe_conn in the BVALID
+cycle, after the state that allowed it is checked again, because a
+connection can close by itself in between. ``command_pending_r`` marks the
+connection until the view shows the command's effect, and refuses another
+command or a setup write meanwhile. prg_oe_conn applies the command before
+any other event of the cycle:
+
+- OPEN loads the fields from the setup registers, makes the connection
+  established, increments its generation and stops its timer.
+- DRAIN makes it draining. prg_oe_top then keeps ``o_conn_ready`` low, so
+  the message input drops new messages for the connection.
+- ABORT closes it.
+
+Closes
+~~~~~~
+
+A live connection closes by ABORT, by a RST at rcv_nxt (applied in the
+segment's second cycle), by the end of a drain or by a failure. The last two
+are decided in the connection's tick. A drain ends in the first tick in which
+the send buffer reports empty and the pending ACK is clear, so the peer's last
+bytes are acknowledged first. When two closes meet in one cycle the command
+goes first, then the segment, then the tick. The close clears the pending ACK,
+FIN received, the go-back flag, the probe request and the duplicate count,
+and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
+the reason, and every other unit acts on it:
+
+- prg_oe_txin drops a message in progress (MSG_DROP_CONN) and discards its
+  beats up to its last, and marks the connection's verdict entries done.
+- prg_oe_txbuf empties the rings and reports how many accepted messages it
+  held, with the reason. Several connections can close in one cycle, so each
+  keeps its count, and one count goes out per cycle, lowest connection
+  first. Events of the connection are ignored until the next OPEN.
+- prg_oe_sched marks a held grant of the connection killed and clears its
+  records of the connection.
+- prg_oe_txframe marks the connection's frames killed.
+
+Kill and stale marks
+~~~~~~~~~~~~~~~~~~~~
+
+A frame of a closing connection is sent whole and ends with the abort mark.
+A close is taken in three places, so that every cycle up to the first offer
+of the last beat is covered: the grant register while it holds the grant,
+each frame slot from its acceptance until its last beat is loaded, and the
+output stage in the cycle the last beat is first valid, where the close
+joins the forced mark through one AND-OR level of two registers. After that
+cycle the mark stays latched, so a frame whose last beat was offered before
+the close can end good. A killed frame is reported aborted and not late.
+
+Frame ends and segment summaries carry a stale mark: a frame end when its
+connection closed after the grant, a summary when its connection closed
+after the frame was classified. A marked event changes nothing in the
+connection table, the scheduler or the send buffer. The generation check
+below keeps them away from a reopened connection as well.
+
+Generations
+~~~~~~~~~~~
+
+prg_oe_conn and prg_oe_txbuf each count the opens of a connection in a
+2-bit generation. Descriptors, heads, grants, frame ends and head discards
+carry it, and the connection table, the scheduler and the send buffer apply a
+frame end or a discard only while its generation is the live one. Verdict
+entries keep the connection and generation of their message (see Verdicts and
+the abort mark). Segments need no generation, because a frame is classified
+against live connections only.
 
 Receive
 -------
@@ -355,8 +607,7 @@ classified over beats 0 to 2:
        connection (registered per connection)
    * - 2
      - lower half of the destination IP, data offset 5, and the ports
-       against each established connection (class and admission
-       registered)
+       against each live connection (class and admission registered)
    * - 3
      - window field, payload bytes 0 to 9
 
@@ -367,8 +618,15 @@ The checksums are kept as residue pairs modulo 2^16 - 1 in carry-save form,
 so no carry propagates and the final zero test (0 + 0, x + ~x or all ones
 twice) needs no adder. The IP sum is closed at beat 2. The TCP sum takes the
 pseudo-header from beats 1 and 2 and covers only the bytes inside the IP
-total length, so padding is ignored. A frame that ends before its total
-length is marked truncated and fails its checksum.
+total length, so padding is ignored.
+
+Two length errors are found at the last beat. A segment whose frame ends
+before its IP total length is truncated (RX_TRUNCATED), and a frame with a
+beat past the 95th is oversize (RX_OVERSIZE). Either fails the segment's
+checksum, so it is discarded and counted in RX_BAD_CHECKSUM as well. A frame
+of three beats is classified from the bytes it has, the missing ones taken
+as zero. It is a segment only if it reaches the TCP data offset, and it then
+ends truncated at beat 2, stores nothing and gives its host FIFO words back.
 
 FIFOs and room
 ~~~~~~~~~~~~~~
@@ -401,9 +659,10 @@ Summary, decision and output
 
 At the last beat of a segment the summary (connection, sequence,
 acknowledgement, window, flags, payload length, checksum and FCS results,
-stored flag) is registered and goes to prg_oe_conn. prg_oe_conn applies it
-in one cycle and registers a decision (deliver, connection, bytes to skip,
-bytes to deliver) for each stored segment, in frame order.
+stored flag, stale mark) is registered and goes to prg_oe_conn. prg_oe_conn
+decides it in one cycle and registers a decision (deliver, connection, bytes
+to skip, bytes to deliver) for each stored segment, in frame order. A
+discarded segment is decided not delivered, so its words are popped.
 
 prg_oe_rxout starts a decision in its arrival cycle when idle, and otherwise
 queues it (32 entries). It drops the skipped whole words, then rotates the
@@ -420,9 +679,21 @@ Connection table
 ----------------
 
 The table is in flops (at most 32 connections). prg_oe_conn is its only
-writer. The segment step reads the selected connection's fields as they
-stood before the cycle and forms all differences in parallel, so each rule of
-the specification's "Receive" section is a sign or zero test.
+writer. A segment is handled in two cycles.
+
+- In the summary cycle the selected connection's fields are read through
+  one-hot AND-OR selects, all differences are formed in parallel, and each
+  rule of the specification's "Receive" section becomes a sign or zero test.
+  The delivery decision and the delivery counts are registered here.
+- In the next cycle the table is written from registered results. The RST
+  window compare is made here, and an in-order FIN is resolved here. The
+  writes are dropped if the connection closed in between or an ABORT of it
+  comes in this cycle.
+
+Only segments write snd_una, snd_wnd, SND.WL1, SND.WL2, rcv_nxt and FIN
+received, and a summary comes at most every other cycle, so those fields do
+not change between the two cycles. snd_nxt and the recover point can, so the
+second cycle reads them again.
 
 .. list-table::
    :header-rows: 1
@@ -430,7 +701,8 @@ the specification's "Receive" section is a sign or zero test.
    * - Field
      - Written by
    * - state, generation
-     - OPEN (generation + 1)
+     - commands (OPEN increments the generation), a RST at rcv_nxt, the end
+       of a drain, a failure
    * - snd_una
      - a segment whose ACK advances it
    * - snd_gnt
@@ -438,27 +710,45 @@ the specification's "Receive" section is a sign or zero test.
    * - snd_nxt
      - good message frame end
    * - rcv_nxt
-     - a delivered segment (SEG.SEQ + P)
+     - a delivered segment (SEG.SEQ + P), plus one for an in-order FIN
    * - snd_wnd, snd_wl1, snd_wl2
-     - a segment that updates the window
+     - a segment that updates the window, and every segment whose ACK
+       advances snd_una
    * - pending ACK
-     - set by a segment that must be answered, cleared by a good frame end
-       that carried the current rcv_nxt (a set wins over a clear)
+     - set by a segment that must be answered and by a challenge ACK,
+       cleared by a good frame end that carried the current rcv_nxt (a set
+       wins over a clear) and by a close
+   * - FIN received
+     - an in-order FIN
+   * - duplicate count, go-back flag, recover point
+     - see Retransmission
+   * - timer, backoff, retries, probe request
+     - see Retransmission
    * - scale
      - OPEN
 
-OPEN loads all fields from the setup registers. A release of SEG.ACK -
-snd_una bytes goes to the send buffer one cycle after the advance.
+A segment with RST or SYN takes neither the ACK nor the data step. A RST
+exactly at rcv_nxt resets the connection, a RST less than RCV_WINDOW ahead of
+rcv_nxt and any SYN without RST set the pending ACK as a challenge ACK, and
+any other RST has no effect. After a FIN, payload is never delivered again,
+but the segment still sets the pending ACK. A discarded segment (bad
+checksum, FCS mark, truncated, oversize) or one of a connection that is not
+live changes nothing.
+
+A release of SEG.ACK - snd_una bytes goes to the send buffer one cycle after
+the table is written.
 
 Registers
 ---------
 
 prg_oe_csr performs a write when its address and data are both held, and
-answers in the next cycle. The OPEN pulse is in the BVALID cycle, and a
-register (``opening_r``) marks the connection as open until the view shows
-it, so a second OPEN or a setup write is refused in between. The 28
-counters saturate. The 16-bit TIME counter is also the time base of the due
-times.
+answers in the next cycle. Commands are described under Connection
+lifecycle. The 44 counters saturate. Most step by one, and MSG_ACKED and the
+three discard counters step by the count the send buffer reports in the
+cycle. The 16-bit TIME counter is also the time base of the due times and of
+the timer ticks. The STATE, TIMER and RETRANSMIT_LIMITS words are built from
+the field positions in prg_oe_pkg, with the probe-wanted flag in STATE
+bit 11.
 
 Memories
 --------
@@ -521,45 +811,113 @@ hold the rules that the ports show least directly:
      - no grant of a connection with a wait flag set
    * - sched
      - ``good_frame_starts_at_snd_nxt``
-     - the sequence captured at grant equals snd_nxt at a good frame end
+     - the sequence captured at grant equals snd_nxt at a good frame end of
+       the live generation
    * - sched
-     - ``good_speculative_frame_passed``
-     - a speculative frame ends good only with a pass in the table
+     - ``good_speculative_frame_passed``, ``late_frame_aborted``
+     - a speculative frame ends good only with a pass in the table, and a
+       late frame never ends good
    * - sched
      - ``window_holds_grant``
      - a granted message fits the window room
+   * - sched
+     - ``grant_only_when_live``
+     - no grant for a connection that is closed or closing
+   * - sched
+     - ``retransmission_head_refreshed``
+     - no retransmission grant from a head that a take has not yet refreshed
+   * - sched
+     - ``retransmission_complete_not_speculative``
+     - a retransmission grant is complete, not speculative, not dropped and
+       not empty
+   * - sched
+     - ``probe_one_below_snd_una``
+     - a probe carries snd_una - 1 and no payload
+   * - sched
+     - ``killed_only_by_a_close``, ``grant_held_until_taken``
+     - only the kill mark of a held grant changes, and only at a close
+   * - sched
+     - ``generation_state_cleared``, ``old_frame_end_ignored``
+     - a close or OPEN clears the wait flags and room, and a frame end of an
+       earlier generation changes none of them
    * - conn
      - ``sequence_order``
      - snd_nxt - snd_una <= snd_gnt - snd_una <= 16384
+   * - conn
+     - ``open_only_when_not_live``, ``drain_only_when_established``,
+       ``abort_only_when_live``
+     - each command reaches the table only in a state that allows it
+   * - conn
+     - ``opened_only_by_open``, ``drained_only_by_drain``,
+       ``live_never_reopened``
+     - the lifecycle moves only as the specification states
+   * - conn
+     - ``close_pulse_with_state_change``, ``state_change_with_close_pulse``
+     - ``o_close`` pulses exactly when a live connection closes
+   * - conn
+     - ``timer_only_when_live``, ``one_tick_per_cycle``
+     - a running timer belongs to a live connection and has ticks left, and
+       one connection ticks per cycle
+   * - conn
+     - ``go_back_only_with_data_outstanding``
+     - a go-back starts only with the recover point away from snd_una
+   * - conn
+     - ``backoff_within_limit``, ``retries_within_limit``,
+       ``fail_only_past_limit``
+     - backoff and retries stay within their limits, and a failure comes
+       only past RETRY_LIMIT
    * - txbuf
      - ``release_behind_send``
      - the release walk stays behind the send pointer
+   * - txbuf
+     - ``no_release_in_retransmission``
+     - nothing is released while a retransmission of the connection may read
+       the buffer
+   * - txbuf
+     - ``retransmit_behind_send``, ``cursor_from_release``
+     - a shown retransmission head is a sent, complete, not void or dropped
+       message below the limit, and the cursor never falls behind the
+       release pointer
+   * - txbuf
+     - ``retransmit_take_of_shown``
+     - a retransmission grant takes the head that was shown
+   * - txbuf
+     - ``close_count_sent``, ``accepted_within_ring``
+     - a discard count is sent before the next close of its connection, and
+       the accepted messages fit in the ring
+   * - txbuf
+     - ``read_never_meets_write``
+     - no payload read meets the write to its word
+   * - txin
+     - ``close_drops_message``, ``held_entry_of_closed_connection_done``
+     - a close drops the message in progress and ends the connection's
+       verdict entries
    * - txframe
      - ``payload_sum_before_checksum``
      - stage C runs only with the payload sum in the slot
+   * - txframe
+     - ``killed_slot_stays_killed``, ``host_frame_never_killed``
+     - a kill is never undone, and host frames are never killed
    * - txframe_out
      - ``no_gap_inside_frame``, ``mark_only_on_last_beat``
      - the MAC stream rules
+   * - txframe_out
+     - ``kill_select_only_at_first_offer``, ``killed_frame_not_late``,
+       ``killed_frame_reported_aborted``
+     - a close at the first offer kills the frame, which is reported aborted
+       and not late
    * - rxparse
      - ``app_writes_fit_room``, ``app_frames_bounded``
      - the admission rule keeps the app FIFO within 256 words and 32
        segments
+   * - rxparse
+     - ``short_segment_discarded``, ``oversize_segment_discarded``
+     - a three-beat segment fails its checksum and stores nothing, and an
+       oversize segment fails its checksum
    * - rxout
      - ``range_inside_segment``
      - a decided range ends inside its segment's stored bytes
-
-Not in this version
--------------------
-
-The specification's "Not in this version" section lists what comes next, and
-none of it is built: retransmission (fast retransmit and go-back on a timer
-with backoff), zero-window probes, the connection lifecycle (drain, abort,
-peer reset, failure, reopen), RST, SYN and FIN handling, the receive error
-outcomes, and their counters and interrupts. A connection whose frame is lost
-is not recovered, and a connection stays established until reset.
-
-Some hooks are in place. The package names the retransmission and probe
-frame kinds and the draining, reset and failed states, and the frame builder
-already treats a retransmission like a message frame. Descriptors and frame
-ends carry the connection's generation, and the send buffer and connection
-table ignore a frame end of an older generation.
+   * - csr
+     - ``counter_steps_by_its_count``, ``drain_discards_nothing``
+     - each counter adds its step and saturates, and the end of a drain
+       discards no message
