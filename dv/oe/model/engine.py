@@ -163,6 +163,7 @@ class Message:
         self.late_pass_counted = False
         self.retransmissions = 0
         self.resend_asked = False
+        self.resend_end = -1  # last cycle of its latest resend frame
         self.discard_reason = None
         self.last_cycle = None  # cycle of its last beat
 
@@ -219,8 +220,10 @@ class Connection:
         self.last_ack = None
         self.last_grant_low = cycle
         self.sent_bytes = bytearray()  # bytes of messages whose frames ended good, in sequence order
+        self.after_close = 0  # bytes of those that ended good after the close, beyond snd_nxt
+        self.last_rx_visible = -100  # cycle from which the last good segment's effect may be seen
         self.clear_recovery()
-        self.recover = None  # None until the first go-back of this generation
+        self.recover = None  # None until the first OPEN
         self.recover_low = None  # the recover point if frames that ended just before the expiry were left out
         self.old_frames = 0  # frames of the previous generation that may still end on the MAC stream
         self.drain_low = None  # first tick at which a drain may have ended
@@ -245,6 +248,7 @@ class Connection:
         self.go_back_cycles = (0, 0)  # cycles of the expiry that started the go-back
         self.previous_go_back = ([], 0, -1)  # what was left of the go-back before, its start, and its last cycle
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
+        self.ack_stop = (-100, -100)  # cycles of the last ACK that found nothing outstanding
 
     @property
     def endpoints(self):
@@ -511,11 +515,6 @@ class EngineModel:
         low, high = timer.expire_low, timer.expire_high
         timer.running = False
         self.active()
-        if conn.snd_una != conn.snd_nxt and timer.probe:
-            # A message sent after the window reopened found the probe's timer running. Whether that timer
-            # goes on, stops or restarts is not stated, so its expiry may or may not start a go-back.
-            optional = True
-            conn.loose.update({ConnReg.TIMER, ConnReg.STATE})
         if conn.snd_una != conn.snd_nxt:
             conn.retries += 1
             self.count(Counter.TIMEOUTS)
@@ -558,9 +557,13 @@ class EngineModel:
 
     def _drain_tick(self, conn, cycle):
         _, low_desc, _, high_desc = self._buffer_use(conn.index, cycle)
-        if high_desc == 0 and not self._unended(conn):
+        # The engine applies a segment's pending ACK and a frame end's clear some cycles after the model records them.
+        recent = conn.pending_history.between(cycle - RX_LAG, cycle)
+        surely_clear = all(state == PENDING_CLEAR for state in recent)
+        maybe_clear = any(state != PENDING_SET for state in recent)
+        if high_desc == 0 and surely_clear and not self._unended(conn):
             self._close(conn, State.CLOSED, conn.drain_low if conn.drain_low is not None else cycle, cycle, drain=True)
-        elif low_desc == 0 and not self._unended(conn) and conn.drain_low is None:
+        elif low_desc == 0 and maybe_clear and not self._unended(conn) and conn.drain_low is None:
             conn.drain_low = cycle
 
     def _unended(self, conn):
@@ -700,6 +703,7 @@ class EngineModel:
         conn.old_frames = old_frames
         start = conn.setup[ConnReg.SND_START]
         conn.snd_una = conn.snd_nxt = conn.snd_gnt = start
+        conn.recover = conn.recover_low = start
         conn.rcv_nxt = conn.setup[ConnReg.RCV_START]
         conn.snd_wnd = (conn.setup[ConnReg.SND_WINDOW] & 0xFFFF) << conn.scale
         conn.wl1 = (conn.rcv_nxt - 1) & MASK32
@@ -734,7 +738,7 @@ class EngineModel:
         # Message in progress on the input, or dropped for its framing in the cycle of the close
         m = self.current
         if self.input_state == "message" and m is not None and m.conn == c and m.generation == conn.generation:
-            self._drop(m, Counter.MSG_DROP_CONN, self.cycle, close=True)
+            self._drop(m, Counter.MSG_DROP_CONN, self.cycle)
             self.input_state = "discard"
             self.close_drop = (m, high)
         framing = (Counter.MSG_DROP_GAP, Counter.MSG_DROP_SHORT, Counter.MSG_DROP_LONG)
@@ -792,6 +796,9 @@ class EngineModel:
         conn.old_frames = 2
         if undecided:
             conn.loose.update({ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.RCV_NXT, ConnReg.SND_WND})
+        elif conn.last_rx_visible + RX_LAG > low:
+            # A segment classified before the close and applied after it changes nothing, and the model applied it.
+            conn.loose.update({ConnReg.SND_UNA, ConnReg.RCV_NXT, ConnReg.SND_WND})
         if drain:
             self.irq(Irq.DRAIN_ENDED)
         elif state == State.RESET:
@@ -1034,17 +1041,13 @@ class EngineModel:
         if conn.generation == m.generation:
             self._probe_check(conn, cycle, cycle + RX_LAG)
 
-    def _drop(self, m, reason, cycle, close=False):
+    def _drop(self, m, reason, cycle):
         m.state = DROPPED
         m.drop_reason = reason
         m.drop_cycle = cycle
         m.release_cycle = cycle + 1
         self.count(reason)
-        if close:
-            # Whether a drop at a close fails a check of the message input, and so sets bit 0, is not stated.
-            self.irq_loose |= 1 << Irq.MSG_DROPPED
-        else:
-            self.irq(Irq.MSG_DROPPED)
+        self.irq(Irq.MSG_DROPPED)
         self.current = None
         self.notify("dropped", m)
 
@@ -1055,6 +1058,7 @@ class EngineModel:
         conn = self.conns[c]
         low_words = low_desc = high_words = high_desc = 0
         freed_prefix = True
+        previous_release = None  # latest release of an acknowledged message before this one
         for m in conn.buffer:
             if m.first_cycle > cycle - 1:
                 break
@@ -1066,11 +1070,19 @@ class EngineModel:
                 low_desc += 1
             release = m.release_high if m.release_high is not None else m.release_cycle
             if m.resend_asked and m.end == ACKED:
-                # A resend granted before the ACK may still be reading the message, until the MAC stream idles.
-                if self.mac_idle is None or self.mac_idle < m.release_cycle + GRANT_PIPE:
+                # A resend granted before the ACK holds the message until its frame ends. Once the MAC stream has
+                # idled after every grant that could come before the ACK, the last resend seen is that frame.
+                if self.mac_idle is None or self.mac_idle < m.release_cycle + RX_LAG + GRANT_PIPE:
                     release = None
                 else:
-                    release = max(release, m.release_cycle + GRANT_PIPE)
+                    release = max(release, m.resend_end + 1)
+            if m.end == ACKED and release is not None:
+                # Released oldest first, one per cycle.
+                if previous_release is not None:
+                    release = max(release, previous_release + 1)
+                previous_release = release
+            elif m.end == ACKED:
+                previous_release = 1 << 62
             if release is None and cancelled and m.frames == []:
                 # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
                 # so it left the buffer without one.
@@ -1268,14 +1280,18 @@ class EngineModel:
             self.count(Counter.TX_MESSAGE_FRAMES)
         if abort:
             self.count(Counter.TX_ABORTED_FRAMES)
-        if not abort and last_offer_cycle > conn.close_high:
+        if not abort and last_offer_cycle >= conn.close_high:
             self.error(f"{what} (in cycles {conn.close_low} to {conn.close_high}) ended without the abort mark")
-        elif not abort:
-            # Its last beat was offered before the close was seen, so the peer takes it.
-            conn.loose.update({ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.STATE})
-            if segment.payload_length and segment.seq == conn.snd_nxt:
-                conn.sent_bytes += segment.payload
-                conn.snd_nxt = conn.snd_gnt = (conn.snd_nxt + segment.payload_length) & MASK32
+        elif not abort and not conn.live and segment.payload_length and segment.seq == (conn.snd_nxt + conn.after_close) & MASK32:
+            # Its mark was latched before the close, so the peer takes a message counted as discarded.
+            conn.sent_bytes += segment.payload
+            conn.after_close += segment.payload_length
+        if not conn.live and segment.payload_length and seq_diff(segment.seq, conn.snd_nxt) >= 0:
+            # The grant advanced snd_gnt, and the end of a frame of a closed connection takes nothing back. A
+            # dropped message may have moved it back before the close.
+            conn.snd_gnt = (segment.seq + segment.payload_length) & MASK32
+            if abort:
+                conn.loose.add(ConnReg.SND_GNT)
         self.notify("tx_old", (conn.index, segment, bool(abort), first_cycle))
         return True
 
@@ -1403,6 +1419,7 @@ class EngineModel:
             )
             asked = 0
         m.retransmissions += 1
+        m.resend_end = max(m.resend_end, end_cycle)
         self._check_header(conn, data, segment, m.seq, bytes(m.payload), abort, what)
         self._check_ack(conn, segment, max(conn.last_grant_low, asked), first_cycle, what)
         if not abort:
@@ -1597,7 +1614,12 @@ class EngineModel:
             conn.messages.remove(m)
             self._clear_pending(conn, end_cycle, segment.ack)
             if not conn.timer.running:
-                self._start_timer(conn, end_cycle, end_cycle + FRAME_LAG)
+                low, high = end_cycle, end_cycle + FRAME_LAG
+                stop_low, stop_high = conn.ack_stop
+                if stop_high >= end_cycle:
+                    # The engine may have applied this end first, and the ACK that stopped the timer then restarts it.
+                    low, high = min(low, stop_low), max(high, stop_high)
+                self._start_timer(conn, low, high)
             self._probe_check(conn, end_cycle, end_cycle + FRAME_LAG)
             return
         if m.state == DROPPED:
@@ -1806,6 +1828,8 @@ class EngineModel:
             self.count(Counter.RX_BAD_CHECKSUM)
             self.irq(Irq.RX_ERROR)
         control = good and segment.flags & (TCP_SYN | TCP_RST)
+        if good and not stale:
+            conn.last_rx_visible = visible
         if stale:
             # Classified for a generation that has closed since, so it reaches a connection it cannot change.
             if not room:
@@ -1920,8 +1944,10 @@ class EngineModel:
                 self._start_timer(conn, visible, high)
             elif conn.probe_wanted():
                 self._start_timer(conn, visible, high, probe=True)
+                conn.ack_stop = (visible, high)
             else:
                 self._stop_timer(conn)
+                conn.ack_stop = (visible, high)
         self._probe_check(conn, visible, high)
         self._trim_buffer(conn)
         return True
@@ -2013,9 +2039,9 @@ class EngineModel:
                 self._set_pending(conn, visible)
             return delivered
         if conn.fin_received and start + p > 0:
-            # Bytes after the peer's FIN are never delivered, and how they are counted is not stated.
-            for counter in (Counter.RX_DELIVERED, Counter.RX_TRIMMED, Counter.RX_OUT_OF_ORDER):
-                self.loosen(counter, above=1)
+            # Bytes after the peer's FIN are never delivered and count only when out of order.
+            if start > 0:
+                self.count(Counter.RX_OUT_OF_ORDER)
             self._set_pending(conn, visible)
             return delivered
         if start == 0:

@@ -1405,6 +1405,172 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(list(check.values), [0, 1])
         self.assertEqual(m.messages[0].end, ACKED)
 
+    # RULES OF THE LATEST SPECIFICATION
+
+    def test_release_waits_for_a_resend_in_flight(self):
+        # The expiry in cycle 513 asks for A and B again. A's resend is granted before the ACK of A (last beat
+        # 518, applied from 519) and stalls on the MAC stream until cycle 553, so A is released after that and
+        # its room is surely back 24 cycles after the release, not 24 cycles after the ACK.
+        bench = self.timed_bench()
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(515)
+        self.assertEqual(bench.ack(0, SND_START + 64), 518)
+        bench.engine_frame(0, b"a" * 64, 516, seq=SND_START, stall=30)
+        self.assertEqual(bench.cycle, 554)
+        bench.idle_until(600)
+        self.assertEqual(m._buffer_use(0, 577)[3], 2)
+        self.assertEqual(m._buffer_use(0, 578)[3], 1)
+        self.assertClean(bench)
+
+    def test_release_is_oldest_first_one_per_cycle(self):
+        # One ACK covers three messages, applied from cycle V. They are released in cycles V, V + 1 and V + 2,
+        # and the room of each is surely back 24 cycles later.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for payload in (b"a" * 16, b"b" * 16, b"c" * 16):
+            bench.sent(0, payload)
+        visible = bench.ack(0, SND_START + 48) + 1
+        bench.idle_until(visible + 60)
+        held = [m._buffer_use(0, visible + 23 + k)[3] for k in range(4)]
+        self.assertEqual(held, [3, 2, 1, 0])
+        self.assertClean(bench)
+
+    def test_drain_waits_for_its_pending_ack(self):
+        # As in the drain test, but the ACK carries data, so the pending ACK is set until a pure ACK ends good.
+        # The drain cannot end in cycle 769, and ends in the first tick after the pure ACK's clear is applied.
+        bench = self.timed_bench(timeout=100)
+        m = bench.model
+        bench.sent(0, b"a" * 64)
+        bench.command(Opcode.DRAIN, 0)
+        bench.idle_until(597)
+        self.assertEqual(bench.ack(0, SND_START + 64, payload=b"last"), 600)
+        self.assertEqual(m.conns[0].pending, PENDING_SET)
+        bench.idle_until(800)
+        self.assertEqual(m.conns[0].state, State.DRAINING)
+        bench.engine_frame(0, b"", 900, ack=RCV_START + 4)
+        self.assertEqual(m.conns[0].pending, PENDING_CLEAR)
+        bench.idle_until(1025)
+        self.assertEqual(m.conns[0].state, State.DRAINING)
+        bench.step()
+        self.assertEqual(m.conns[0].state, State.CLOSED)
+        self.assertClean(bench)
+
+    def test_open_sets_the_recover_point(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        m.last_activity = -1000
+        value, _, exact = m.read_value(conn_address(0, ConnReg.RECOVER), bench.cycle)
+        self.assertEqual((value, exact), (SND_START, True))
+        value, _, check = m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)
+        self.assertEqual(check.mask >> 10 & 1, 1)
+        self.assertEqual(value >> 10 & 1, 0)
+
+    def test_every_duplicate_ack_counts(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        for _ in range(5):
+            bench.ack(0, SND_START, window=0xFFFF)
+        self.assertEqual((m.counters[Counter.DUP_ACKS], m.counters[Counter.FAST_RETRANSMITS]), (5, 1))
+        self.assertEqual(m.conns[0].dup_count, 3)
+
+    def test_payload_after_a_fin_counts_by_its_sequence_number(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.ack(0, SND_START, seq=RCV_START, payload=b"bye", flags=TCP_ACK | TCP_FIN | TCP_PSH)
+        kinds = (Counter.RX_DELIVERED, Counter.RX_TRIMMED, Counter.RX_OUT_OF_ORDER, Counter.RX_OLD)
+        self.assertEqual([m.counters[k] for k in kinds], [1, 0, 0, 0])
+        bench.ack(0, SND_START, seq=RCV_START + 4, payload=b"more")
+        bench.ack(0, SND_START, seq=RCV_START + 2, payload=b"overlap")
+        self.assertEqual([m.counters[k] for k in kinds], [1, 0, 0, 0])
+        bench.ack(0, SND_START, seq=RCV_START + 10, payload=b"ahead")
+        bench.ack(0, SND_START, seq=RCV_START, payload=b"bye", flags=TCP_ACK | TCP_FIN | TCP_PSH)
+        self.assertEqual([m.counters[k] for k in kinds], [1, 0, 1, 1])
+        self.assertEqual(m.conns[0].rcv_nxt, RCV_START + 4)
+        self.assertEqual(m.counter_range(Counter.RX_OUT_OF_ORDER), (1, 1))
+
+    def test_message_dropped_at_a_close_sets_irq_bit_0(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        beats = to_beats(bytes(64))
+        bench.step(beat=(beats[0][0], 64, 0))
+        bench.step(beat=(beats[1][0], 0, 0), write=(Reg.COMMAND, command(Opcode.ABORT, 0), 0xF))
+        self.assertEqual(m.irq_status, 1 << Irq.MSG_DROPPED)
+        self.assertEqual(m.irq_loose, 0)
+
+    def test_frame_offered_before_an_abort_ends_good_and_changes_nothing(self):
+        # The ABORT's BVALID is in cycle 60. The frame's last beat was first offered in cycle 55, so it may end
+        # good, and the peer then holds the message, but SND_NXT stays and SND_GNT keeps the grant's advance.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.message(0, b"a" * 100)
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, b"a" * 100)
+        bench.idle_until(60)
+        bench.command(Opcode.ABORT, 0)
+        m.begin_cycle(bench.cycle + 2)
+        m.tx_frame(46, 55, bench.cycle + 2, data, 0)
+        self.assertClean(bench)
+        self.assertEqual((conn.snd_nxt, conn.snd_gnt), (SND_START, (SND_START + 100) & 0xFFFFFFFF))
+        self.assertNotIn(ConnReg.SND_NXT, conn.loose)
+        self.assertEqual(m.expected_stream(0), b"a" * 100)
+        self.assertEqual(m.counters[Counter.MSG_DISCARDED_ABORT], 1)
+        # Offered in the cycle of the close, it must carry the mark.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.message(0, b"a" * 100)
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, b"a" * 100)
+        bench.idle_until(60)
+        bench.command(Opcode.ABORT, 0)
+        m.begin_cycle(bench.cycle + 2)
+        m.tx_frame(51, 60, bench.cycle + 2, data, 0)
+        self.assertErrors(bench, "ended without the abort mark")
+
+    def test_timer_after_an_ack_and_a_frame_end_of_one_cycle(self):
+        # The ACK of A finds nothing else outstanding when the model applies it, and B's frame ends in the same
+        # cycles. Taken after that end, snd_nxt is above snd_una, so the timer may restart at the ACK.
+        bench = self.timed_bench()
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        first = bench.message(0, b"b" * 32)
+        last = bench.ack(0, SND_START + 64)
+        self.assertFalse(conn.timer.running)
+        bench.engine_frame(0, b"b" * 32, max(first + 4, bench.cycle))
+        self.assertTrue(conn.timer.running)
+        self.assertEqual(conn.timer.start_low, last + 1)
+        self.assertClean(bench)
+
+    def test_probe_timer_goes_on_after_the_window_reopens(self):
+        # The probe's timer restarted at the expiry in cycle 513 with 4 ticks. B is sent after the window update
+        # and finds it running, so its expiry in cycle 1537 starts a go-back of B.
+        bench = self.timed_bench(window=200)
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.ack(0, SND_START + 64, window=100)
+        bench.message(0, b"b" * 128)
+        bench.idle_until(515)
+        bench.engine_frame(0, b"", 520, seq=SND_START + 63)
+        bench.ack(0, SND_START + 64, window=300)
+        bench.engine_frame(0, b"b" * 128, bench.cycle + 4)
+        self.assertEqual((conn.timer.running, conn.timer.expire_high), (True, 1537))
+        bench.idle_until(1539)
+        self.assertEqual(m.counters[Counter.TIMEOUTS], 1)
+        self.assertEqual([e[0].payload[:1] for e in conn.go_back], [b"b"])
+        self.assertNotIn(ConnReg.TIMER, conn.loose)
+        self.assertClean(bench)
+
 
 if __name__ == "__main__":
     unittest.main()
