@@ -78,6 +78,7 @@ class PeerConnection:
         self.closed = False
         self.reopen_cycle = None
         self.hold_data = False  # no new data from the peer, for a reset at a known sequence number
+        self.fin_sent = False
         self.resetting = False
         self.resets_sent = 0
         self.retired = False
@@ -441,6 +442,17 @@ class Peer:
         conn.ack_due = None
         return self.segment(conn, seq, payload, window=self.next_window(conn))
 
+    def fin_segment(self, conn, payload=b""):
+        """The peer's FIN after new bytes of its stream, if any; the FIN takes one sequence number."""
+        if conn.unacked() == 0:
+            conn.last_progress = self.env.cycle
+        seq = conn.snd_nxt
+        conn.stream += payload
+        conn.snd_nxt = (conn.snd_nxt + len(payload) + 1) & MASK32
+        conn.fin_sent = True
+        conn.ack_due = None
+        return self.segment(conn, seq, payload, flags="FPA" if payload else "FA", window=self.next_window(conn))
+
     def resend_segment(self, conn, start, size):
         """Bytes of the peer's stream that were sent before, from sequence number start."""
         offset = diff(start, conn.peer_start)
@@ -684,7 +696,9 @@ class Peer:
                         self.note("peer ack lost")
                     else:
                         self.queue("app", ack, front=True)
-                if conn.resend_from is None and conn.unacked() > 0 and cycle - conn.last_progress > self.retransmit_timeout:
+                # A FIN is never resent, so its sequence number alone does not count as unacknowledged.
+                waiting = conn.unacked() - int(conn.fin_sent)
+                if conn.resend_from is None and waiting > 0 and cycle - conn.last_progress > self.retransmit_timeout:
                     conn.resend_from = conn.snd_una
                     conn.last_progress = cycle
                 if conn.resend_from is not None:

@@ -376,8 +376,7 @@ async def fin_rows(dut):
     await clear_irq(env)
     before = await read_counters(env, ANSWER_COUNTERS)
     rcv = model.conns[1].rcv_nxt
-    fin = peer.segment(p1, p1.snd_nxt, flags="FA")
-    p1.snd_nxt = (p1.snd_nxt + 1) & MASK32
+    fin = peer.fin_segment(p1)
     await answered_once(env, tap, 1, fin, "FIN at rcv_nxt", bound, (rcv + 1) & MASK32)
     change = await deltas(env, before, ANSWER_COUNTERS)
     assert change[Counter.RX_FINS] == 1, f"FIN: {change}"
@@ -393,6 +392,7 @@ async def fin_rows(dut):
     await answered_once(env, tap, 1, late, "data after the FIN", bound, (rcv + 1) & MASK32)
     change = await deltas(env, before, ANSWER_COUNTERS)
     assert change[Counter.RX_FINS] == 0 and change[Counter.RX_DELIVERED] == 0, f"after the FIN: {change}"
+    assert change[Counter.RX_OUT_OF_ORDER] == 0, f"in-order data after the FIN counted as out of order: {change}"
     assert (await read_fields(env, 1))[ConnReg.RCV_NXT] == (rcv + 1) & MASK32
 
     # The engine still sends on a connection whose peer has closed
@@ -404,9 +404,7 @@ async def fin_rows(dut):
     before = await read_counters(env, ANSWER_COUNTERS)
     rcv = model.conns[2].rcv_nxt
     data = bytes(range(40))
-    frame = peer.segment(p2, p2.snd_nxt, data, flags="FPA")
-    p2.stream += data
-    p2.snd_nxt = (p2.snd_nxt + 41) & MASK32
+    frame = peer.fin_segment(p2, data)
     await answered_once(env, tap, 2, frame, "FIN with data", bound, (rcv + 41) & MASK32)
     change = await deltas(env, before, ANSWER_COUNTERS)
     assert change[Counter.RX_FINS] == 1 and change[Counter.RX_DELIVERED] == 1, f"FIN with data: {change}"
