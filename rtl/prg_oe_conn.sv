@@ -200,7 +200,8 @@ module prg_oe_conn
   logic syn_challenge;
   logic set_pending;
 
-  assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && segment_live;
+  assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && !i_summary.stale
+      && segment_live;
   assign has_ack = i_summary.flags[TCP_ACK];
   assign has_fin = i_summary.flags[TCP_FIN];
   assign has_rst = i_summary.flags[TCP_RST];
@@ -487,7 +488,7 @@ module prg_oe_conn
     assign probe_grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
         && i_grant_event.conn == CONN_W'(conn);
     assign rollback_here = i_rollback_valid && i_rollback.conn == CONN_W'(conn) && live[conn];
-    assign done_here = i_frame_done_valid && i_frame_done.kind != FRAME_HOST
+    assign done_here = i_frame_done_valid && i_frame_done.kind != FRAME_HOST && !i_frame_done.stale
         && i_frame_done.conn == CONN_W'(conn) && i_frame_done.generation == generation_r[conn]
         && live[conn];
     assign message_done = done_here && i_frame_done.kind == FRAME_MESSAGE;
@@ -498,7 +499,8 @@ module prg_oe_conn
     // Closes, in the order command, segment, tick
     assign reset_here = segment_here && late_reset_r;
     assign tick_here = tick_select[conn] && live[conn] && !abort_command[conn] && !reset_here;
-    assign drained_here[conn] = tick_here && tick_draining && tick_empty;
+    assign drained_here[conn] = tick_here && tick_draining && tick_empty && !pending_r[conn]
+        && !(segment_here && late_set_pending);
     assign expiry_here = tick_here && expire && !drained_here[conn]
         && !(segment_here && late_advance_r);
     assign fail_here[conn] = expiry_here && tick_outstanding && fail;
@@ -583,7 +585,7 @@ module prg_oe_conn
         dup_count_r[conn]    <= '0;
         probe_wanted_r[conn] <= 1'b0;
       end else begin
-        probe_wanted_r[conn] <= probe_wanted;
+        probe_wanted_r[conn] <= probe_wanted && !closing;
         if (open_command[conn] || closing) begin
           pending_r[conn]   <= 1'b0;
           fin_r[conn]       <= 1'b0;
@@ -632,6 +634,8 @@ module prg_oe_conn
         backoff_r[conn] <= '0;
         retries_r[conn] <= '0;
       end else if (segment_here && late_advance_r) begin
+        // A good message end of this cycle moves snd_nxt past the ACK, because a message has at
+        // least one byte, so it stands in for the compare with the new snd_nxt.
         backoff_r[conn] <= '0;
         retries_r[conn] <= '0;
         running_r[conn] <= good_message || late_outstanding || probe_wanted_r[conn];
@@ -715,6 +719,7 @@ module prg_oe_conn
       o_conn_view[conn].fin_received  = fin_r[conn];
       o_conn_view[conn].go_back       = go_back_r[conn];
       o_conn_view[conn].probe         = probe_r[conn];
+      o_conn_view[conn].probe_wanted  = probe_wanted_r[conn];
       o_conn_view[conn].dup_count     = dup_count_r[conn];
       o_conn_view[conn].retries       = retries_r[conn];
       o_conn_view[conn].backoff       = backoff_r[conn];
@@ -837,6 +842,41 @@ module prg_oe_conn
     fail_only_past_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         fail_here[conn] |-> retries_up > {1'b0, i_timer_config.retry_limit});
+
+    // Sent data not yet acknowledged always has a running timer, also after an ACK and a good
+    // message end in one cycle.
+    outstanding_data_timed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live[conn] && snd_una_r[conn] != snd_nxt_r[conn] |-> running_r[conn]);
+
+    ack_with_message_end_keeps_timer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        segment_here && late_advance_r && good_message && !closing |=> running_r[conn]);
+
+    // Drain end
+    logic tick_before;
+    logic draining_before;
+    logic empty_before;
+    logic pending_before;
+    logic quiet_before;
+
+    always_ff @(posedge i_clk) begin
+      tick_before     <= tick_select[conn];
+      draining_before <= state_r[conn] == CONN_DRAINING;
+      empty_before    <= i_txbuf_empty[conn];
+      pending_before  <= pending_r[conn];
+      quiet_before    <= !late_here[conn] && !command_select[conn];
+    end
+
+    drained_only_empty_without_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_close[conn] && o_close_reason[conn] == CLOSE_DRAINED
+        |-> tick_before && empty_before && !pending_before);
+
+    drain_ends_at_first_quiet_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        tick_before && draining_before && empty_before && !pending_before && quiet_before
+        |-> o_close[conn] && o_close_reason[conn] == CLOSE_DRAINED);
 `endif
   end
 

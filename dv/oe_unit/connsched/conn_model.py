@@ -48,14 +48,14 @@ HEAD = Layout(("valid", 1), ("due", 1), ("complete", 1), ("dropped", 1), ("spec"
 GRANT_EVENT = Layout(("kind", 3), ("conn", 5), ("length", 9))
 ROLLBACK = Layout(("conn", 5), ("length", 9))
 FRAME_DONE = Layout(("kind", 3), ("conn", 5), ("length", 9), ("good", 1), ("late", 1), ("spec", 1),
-                    ("dropped", 1), ("vidx", 5), ("desc", 6), ("ack", 32), ("generation", 2))
+                    ("dropped", 1), ("vidx", 5), ("desc", 6), ("ack", 32), ("generation", 2), ("stale", 1))
 SUMMARY = Layout(("conn", 5), ("seq", 32), ("ack", 32), ("window", 16), ("flags", 8),
-                 ("payload_length", 11), ("checksum_ok", 1), ("fcs_ok", 1), ("stored", 1))
+                 ("payload_length", 11), ("checksum_ok", 1), ("fcs_ok", 1), ("stored", 1), ("stale", 1))
 DECISION = Layout(("deliver", 1), ("conn", 5), ("skip", 11), ("bytes", 11))
 RELEASE = Layout(("conn", 5), ("bytes", 16))
 VIEW = Layout(("state", 3), ("generation", 2), ("snd_una", 32), ("snd_gnt", 32), ("snd_nxt", 32),
               ("rcv_nxt", 32), ("snd_wnd", 32), ("pending_ack", 1), ("fin_received", 1), ("go_back", 1),
-              ("probe", 1), ("dup_count", 2), ("retries", 4), ("backoff", 4), ("timer_running", 1),
+              ("probe", 1), ("probe_wanted", 1), ("dup_count", 2), ("retries", 4), ("backoff", 4), ("timer_running", 1),
               ("timer_ticks", 16), ("recover", 32))
 EVENT_NAMES = ("delivered", "trimmed", "out_of_order", "old_segment", "acked", "dup_ack", "fast_retransmit",
                "timeout", "peer_reset", "challenge", "fin", "drained", "failed")
@@ -104,7 +104,7 @@ class Connection:
         return dict(state=self.state, generation=self.generation, snd_una=self.snd_una, snd_gnt=self.snd_gnt,
                     snd_nxt=self.snd_nxt, rcv_nxt=self.rcv_nxt, snd_wnd=self.snd_wnd,
                     pending_ack=self.pending_ack, fin_received=self.fin_received, go_back=self.go_back,
-                    probe=self.probe, dup_count=self.dup_count, retries=self.retries, backoff=self.backoff,
+                    probe=self.probe, probe_wanted=self.probe_wanted, dup_count=self.dup_count, retries=self.retries, backoff=self.backoff,
                     timer_running=self.timer_running, timer_ticks=self.timer_ticks, recover=self.recover)
 
 
@@ -153,7 +153,9 @@ class ConnModel:
     # SEGMENT RULES, decided from the fields of the summary cycle
     def decide(self, summary, conn, aborted):
         old = self.conns[conn]
-        ok = summary["checksum_ok"] and summary["fcs_ok"] and old.live and not aborted
+        # A stale summary belongs to a connection that closed after its classification
+        ok = (summary["checksum_ok"] and summary["fcs_ok"] and not summary.get("stale", 0) and old.live
+              and not aborted)
         flags = summary["flags"]
         seq, ack, payload = summary["seq"], summary["ack"], summary["payload_length"]
         rcv = old.rcv_nxt
@@ -265,12 +267,15 @@ class ConnModel:
             reset = segment_here and segment["reset"]
             frame = inputs.frame_done
             done = (frame is not None and frame["kind"] != FRAME_HOST and frame["conn"] == conn
-                    and frame["generation"] == was.generation and was.live)
+                    and not frame.get("stale", 0) and frame["generation"] == was.generation and was.live)
             good_message = done and frame["kind"] == FRAME_MESSAGE and frame["good"]
 
-            # Tick: drain end, or the expiry unless the ACK of this cycle advanced snd_una
+            # Tick: drain end, or the expiry unless the ACK of this cycle advanced snd_una. The segment
+            # of the cycle goes before the tick, so a pending ACK it sets holds the drain too.
             ticking = tick == conn and was.live and not aborted[conn] and not reset
-            drain_end = ticking and (was.state == DRAINING or drained_by_command[conn]) and inputs.txbuf_empty[conn]
+            pending_at_tick = was.pending_ack or (segment_here and segment["pending"])
+            drain_end = (ticking and (was.state == DRAINING or drained_by_command[conn]) and inputs.txbuf_empty[conn]
+                         and not pending_at_tick)
             expiry = ticking and not drain_end and not advance and was.timer_running and was.timer_ticks == 1
             outstanding = was.snd_una != was.snd_nxt
             fail = expiry and outstanding and was.retries + 1 > config["retry_limit"]
@@ -311,7 +316,7 @@ class ConnModel:
 
             # Probe wanted: a complete head that does not fit while nothing is outstanding
             head = inputs.heads[conn]
-            now.probe_wanted = int(was.live and head["valid"] and head["complete"] and not head["dropped"]
+            now.probe_wanted = int(was.live and not closing and head["valid"] and head["complete"] and not head["dropped"]
                                    and was.snd_una == was.snd_nxt == was.snd_gnt
                                    and sdiff(was.snd_gnt + head["length"], was.snd_una) > was.snd_wnd)
 
@@ -377,7 +382,8 @@ class ConnModel:
                 now.timer_running = now.timer_ticks = now.backoff = now.retries = 0
             elif advance:
                 now.backoff = now.retries = 0
-                restart = good_message or segment["ack"] != was.snd_nxt or was.probe_wanted
+                # snd_nxt as it stands after a frame end of the same cycle
+                restart = segment["ack"] != now.snd_nxt or was.probe_wanted
                 now.timer_running = int(restart)
                 now.timer_ticks = self.timeouts[0] if restart else 0
             elif expiry:

@@ -287,6 +287,7 @@ async def timer_backoff_failure(dut):
             bench.expect("close reason", bench.out.close_reason[conn], CLOSE_FAILED)
             bench.expect("state after the failure", view["state"], FAILED)
             bench.expect("failed event", bench.out.events["failed"], 1)
+            bench.expect("timeout counted at the failing expiry", bench.out.events["timeout"], 1)
             break
         bench.expect("go-back, not single", bench.out.retransmit_single[conn], 0)
         bench.expect("recover point", view["recover"], bench.view(conn).snd_nxt)
@@ -300,6 +301,10 @@ async def timer_backoff_failure(dut):
     bench.expect("timer after the failure", bench.seen[conn]["timer_running"], 0)
     bench.expect("retries after the failure", bench.seen[conn]["retries"], 0)
     await bench.steps(600)
+    start_seq = (bench.view(conn).recover + 0x1234567) & MASK32
+    await bench.open(conn, snd=start_seq)
+    bench.expect("recover point after OPEN", bench.seen[conn]["recover"], start_seq)
+    bench.expect("model recover point after OPEN", bench.view(conn).recover, start_seq)
     bench.finish()
 
 
@@ -350,16 +355,19 @@ async def duplicate_acks(dut):
         await bench.send_message(conn, 50)
     una = bench.view(conn).snd_una
     starts = 0
+    duplicates = 0
     for index in range(4):
         await bench.step(summary=bench.segment(conn))
         await bench.step()
         starts += bench.out.retransmit_start[conn]
+        duplicates += bench.out.events["dup_ack"]
         if index == 2:
             bench.expect("fast retransmission on the third duplicate", bench.out.retransmit_start[conn], 1)
             bench.expect("single", bench.out.retransmit_single[conn], 1)
             bench.expect("snd_una in the pulse cycle", bench.seen[conn]["snd_una"], una)
             bench.expect("fast retransmit event", bench.out.events["fast_retransmit"], 1)
     bench.expect("fast retransmissions from four duplicates", starts, 1)
+    bench.expect("duplicate events from four duplicates", duplicates, 4)
     bench.expect("count saturates", bench.seen[conn]["dup_count"], 3)
     # A duplicate with another window, with FIN or with data is not counted
     await bench.send(conn, window=17)
@@ -419,6 +427,7 @@ async def window_probe(dut):
     bench.heads[conn] = dict(valid=1, complete=1, dropped=0, length=80)
     await bench.steps(3)
     bench.expect("timer started for a probe", bench.view(conn).timer_running, 1)
+    bench.expect("probe wanted before the first expiry", bench.seen[conn]["probe_wanted"], 1)
     for expiry in range(4):
         await bench.until(lambda: bench.view(conn).probe, 1200, "probe request")
         bench.expect("no retransmission for a probe", bench.out.retransmit_start[conn], 0)
@@ -430,6 +439,7 @@ async def window_probe(dut):
     await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=100)
     await bench.steps(2)
     bench.expect("window", bench.view(conn).snd_wnd, 100)
+    bench.expect("no probe wanted once the head fits", bench.seen[conn]["probe_wanted"], 0)
     await bench.steps(1200)
     bench.expect("no probe once the head fits", bench.view(conn).probe, 0)
     # A window that closes again with a request raised and then reopened clears it
@@ -441,6 +451,8 @@ async def window_probe(dut):
     # A head exactly as long as the window fits: the timer runs out and stays stopped
     await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=80)
     await bench.until(lambda: not bench.view(conn).timer_running, 8 * TICK_CYCLES, "timer stop")
+    bench.expect("retransmission and probe at the stop",
+                 (bench.out.retransmit_start[conn], bench.view(conn).probe), (0, 0))
     await bench.steps(2 * TICK_CYCLES)
     bench.expect("timer with a head that fits exactly", bench.view(conn).timer_running, 0)
     await bench.send(conn, seq=bench.view(conn).rcv_nxt, window=79)
@@ -574,6 +586,172 @@ async def drain_and_abort(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def ack_meets_frame_end(dut):
+    """An ACK of everything sent, applied in the cycle of the next message's good end, restarts the
+    timer, because snd_nxt is taken after that end. The timer then covers the new message."""
+    bench = await start(dut, "ack_end", timeout=3, backoff_limit=2, retry_limit=4)
+    conn = 2 % bench.count
+    await bench.open(conn)
+    await bench.send_message(conn, 64)
+    first_end = bench.view(conn).snd_nxt
+    rcv = bench.view(conn).rcv_nxt
+    generation = bench.view(conn).generation
+    await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=48))
+    await bench.step()
+    # The summary's writes land in the next cycle, with the frame end
+    await bench.step(summary=bench.segment(conn, ack=first_end))
+    await bench.step(frame_done=dict(kind=FRAME_MESSAGE, conn=conn, length=48, good=1, ack=rcv,
+                                     generation=generation))
+    bench.expect("acked event", bench.out.events["acked"], 1)
+    bench.expect("snd_una after the ACK", bench.seen[conn]["snd_una"], first_end)
+    bench.expect("snd_nxt after the frame end", bench.seen[conn]["snd_nxt"], (first_end + 48) & MASK32)
+    bench.expect("timer after an ACK and a message end in one cycle", bench.seen[conn]["timer_running"], 1)
+    bench.expect("ticks after the restart", bench.seen[conn]["timer_ticks"], timeout_ticks(3, 0))
+    await bench.until(lambda: bench.out.retransmit_start[conn], 4 * TICK_CYCLES, "expiry")
+    bench.expect("go-back over the message that ended with the ACK", bench.out.retransmit_single[conn], 0)
+    bench.expect("recover point", bench.seen[conn]["recover"], (first_end + 48) & MASK32)
+
+    # The same meeting in the expiry tick: the ACK wins and the timer restarts
+    await bench.send(conn, ack=bench.view(conn).snd_nxt)
+    bench.expect("timer stopped by the full ACK", bench.view(conn).timer_running, 0)
+    await bench.send_message(conn, 32)
+    second_end = bench.view(conn).snd_nxt
+    await bench.until(lambda: bench.view(conn).timer_ticks == 1 and bench.next_tick(conn) > 8, 4 * TICK_CYCLES,
+                      "last tick")
+    await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=16))
+    while bench.next_tick(conn) != 1:
+        await bench.step()
+    await bench.step(summary=bench.segment(conn, ack=second_end))
+    await bench.step(frame_done=dict(kind=FRAME_MESSAGE, conn=conn, length=16, good=1, ack=rcv,
+                                     generation=generation))
+    bench.expect("no go-back when the ACK meets the expiry", bench.out.retransmit_start[conn], 0)
+    bench.expect("timeout event", bench.out.events["timeout"], 0)
+    bench.expect("timer restarted in the expiry tick", bench.seen[conn]["timer_running"], 1)
+    bench.expect("ticks after the restart in the tick", bench.seen[conn]["timer_ticks"], timeout_ticks(3, 0))
+    bench.finish()
+
+
+@cocotb.test()
+async def drain_waits_for_ack(dut):
+    """A draining connection with an empty send buffer closes only at a tick with its pending ACK
+    clear; a segment applied in the tick holds the drain too."""
+    bench = await start(dut, "drain_ack", timeout=50)
+    conn = 1
+    await bench.open(conn)
+    bench.empty[conn] = 1
+    await bench.send(conn, payload=10)
+    bench.expect("pending ACK after peer data", bench.view(conn).pending_ack, 1)
+    await bench.step(command=dict(kind=DRAIN, conn=conn))
+    closes = 0
+    for _ in range(2 * TICK_CYCLES):
+        await bench.step()
+        closes += bench.out.close[conn]
+    bench.expect("closes with an ACK pending", closes, 0)
+    bench.expect("draining with an ACK pending", bench.seen[conn]["state"], DRAINING)
+    await bench.step(frame_done=dict(kind=FRAME_ACK, conn=conn, good=1, ack=bench.view(conn).rcv_nxt,
+                                     generation=bench.view(conn).generation))
+    bench.expect("pending ACK cleared", bench.seen[conn]["pending_ack"], 0)
+    tick_at = bench.cycle + bench.next_tick(conn) + 1
+    await bench.until(lambda: bench.out.close[conn], TICK_CYCLES + 2, "drain end")
+    bench.expect("drain end cycle", bench.cycle, tick_at)
+    bench.expect("close reason", bench.out.close_reason[conn], CLOSE_DRAINED)
+    bench.expect("drained event", bench.out.events["drained"], 1)
+    bench.expect("state after the drain", bench.seen[conn]["state"], CLOSED)
+
+    # A data segment whose writes land in the tick keeps the drain going
+    await bench.open(conn)
+    await bench.step(command=dict(kind=DRAIN, conn=conn))
+    while bench.next_tick(conn) != 1:
+        await bench.step()
+    await bench.step(summary=bench.segment(conn, payload=5))
+    await bench.step()
+    bench.expect("close in the tick of a data segment", bench.out.close[conn], 0)
+    bench.expect("draining after the segment", bench.seen[conn]["state"], DRAINING)
+    bench.expect("pending ACK after the segment", bench.seen[conn]["pending_ack"], 1)
+    await bench.step(frame_done=dict(kind=FRAME_ACK, conn=conn, good=1, ack=bench.view(conn).rcv_nxt,
+                                     generation=bench.view(conn).generation))
+    await bench.until(lambda: bench.out.close[conn], TICK_CYCLES + 2, "drain end")
+    bench.expect("close reason", bench.out.close_reason[conn], CLOSE_DRAINED)
+    bench.empty[conn] = 0
+    bench.finish()
+
+
+@cocotb.test()
+async def stale_events(dut):
+    """A stale summary has no effect, and a stored one is not delivered; a stale frame end changes
+    no sequence field, pending ACK or timer."""
+    bench = await start(dut, "stale", timeout=50)
+    conn = 3 % bench.count
+    await bench.open(conn)
+    await bench.send_message(conn, 64)
+    await bench.send_message(conn, 32)
+    before = bench.view(conn).view()
+    una = before["snd_una"]
+    rcv = before["rcv_nxt"]
+    fields = ("snd_una", "snd_nxt", "snd_gnt", "rcv_nxt", "snd_wnd", "pending_ack", "fin_received", "dup_count",
+              "state", "timer_running", "go_back", "retries", "backoff")
+
+    def unchanged(what):
+        for name in fields:
+            bench.expect(f"{name} after {what}", bench.seen[conn][name], before[name])
+
+    async def stale(what, **segment):
+        summary = dict(bench.segment(conn, **segment), stale=1)
+        first = await bench.step(summary=summary)
+        second = await bench.step()
+        for name, value in first.events.items():
+            bench.expect(f"{name} event in the cycle of {what}", value, 0)
+        for name, value in second.events.items():
+            bench.expect(f"{name} event after {what}", value, 0)
+        bench.expect(f"release after {what}", second.release, None)
+        bench.expect(f"retransmission after {what}", second.retransmit_start[conn], 0)
+        return first
+
+    first = await stale("data with an advancing ACK and FIN", ack=una + 64, window=100, payload=40,
+                        flags=TCP_ACK | TCP_PSH | TCP_FIN)
+    bench.expect("decision of a stale stored segment", first.decision, dict(deliver=0, conn=conn, skip=0, bytes=40))
+    await bench.step()
+    unchanged("a stale data segment")
+    await stale("a trimmed segment", seq=rcv - 4, payload=20)
+    await stale("an out-of-order segment", seq=rcv + 100, payload=20)
+    await stale("an ACK above snd_nxt", ack=bench.view(conn).snd_nxt + 10)
+    await stale("a RST at rcv_nxt", flags=TCP_RST | TCP_ACK)
+    await stale("a RST in the window", seq=rcv + 1, flags=TCP_RST)
+    await stale("a SYN", flags=TCP_SYN | TCP_ACK)
+    for index in range(3):
+        await stale(f"duplicate ACK {index + 1}")
+    await bench.step()
+    unchanged("stale segments")
+
+    # Stale frame ends: a good message end, an aborted one, and a pure ACK with the pending ACK set
+    await bench.send(conn, payload=8)
+    before = bench.view(conn).view()
+    bench.expect("pending ACK before the stale ends", before["pending_ack"], 1)
+    generation = before["generation"]
+    await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=24))
+    await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=12))
+    before = bench.view(conn).view()
+    for good in (1, 0):
+        await bench.step(frame_done=dict(kind=FRAME_MESSAGE, conn=conn, length=24 if good else 12, good=good,
+                                         ack=before["rcv_nxt"], generation=generation, stale=1))
+    await bench.step(frame_done=dict(kind=FRAME_ACK, conn=conn, good=1, ack=before["rcv_nxt"],
+                                     generation=generation, stale=1))
+    await bench.step()
+    unchanged("stale frame ends")
+
+    # With everything acknowledged the timer is stopped, and a stale good end does not start it
+    await bench.send(conn, ack=bench.view(conn).snd_nxt)
+    bench.expect("timer after the full ACK", bench.view(conn).timer_running, 0)
+    await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=20))
+    before = bench.view(conn).view()
+    await bench.step(frame_done=dict(kind=FRAME_MESSAGE, conn=conn, length=20, good=1, ack=before["rcv_nxt"],
+                                     generation=generation, stale=1))
+    await bench.step()
+    unchanged("a stale frame end with the timer stopped")
+    bench.finish()
+
+
 class RandomTraffic:
     """Random commands, frames and segments that keep to the rules of the other units."""
 
@@ -628,6 +806,8 @@ class RandomTraffic:
         elif choice < 0.75:
             events["frame_done"] = dict(kind=FRAME_ACK, conn=conn, good=1, ack=view.rcv_nxt,
                                         generation=view.generation ^ rng.choice((0, 0, 1)))
+        if "frame_done" in events:
+            events["frame_done"]["stale"] = int(rng.random() < 0.03)
         return events
 
     def summary(self):
@@ -652,8 +832,10 @@ class RandomTraffic:
         if rng.random() < 0.05:
             flags &= ~TCP_ACK
         window = view.snd_wnd >> view.scale if rng.random() < 0.7 else rng.randrange(0, 4096)
-        return bench.segment(conn, seq=seq, ack=ack, window=window & 0xFFFF, flags=flags, payload=payload,
-                             stored=rng.random() < 0.9, good=rng.random() < 0.95)
+        summary = bench.segment(conn, seq=seq, ack=ack, window=window & 0xFFFF, flags=flags, payload=payload,
+                                stored=rng.random() < 0.9, good=rng.random() < 0.95)
+        summary["stale"] = int(rng.random() < 0.03)
+        return summary
 
 
 @cocotb.test()
@@ -694,7 +876,7 @@ async def random_traffic(dut):
 
 
 TESTS = ["timer_backoff_failure", "ack_meets_expiry", "duplicate_acks", "window_probe", "rst_and_syn", "fin",
-         "drain_and_abort", "random_traffic"]
+         "drain_and_abort", "ack_meets_frame_end", "drain_waits_for_ack", "stale_events", "random_traffic"]
 CONFIGS = {
     "small": dict(CONNECTIONS=4),
     "default": dict(CONNECTIONS=8),
