@@ -7,7 +7,9 @@ engine interface specification and not from the RTL, so expected values come
 from the model or from the peer's independent computation. Verilator runs the
 RTL with its assertions enabled and cocotb drives it, with cocotbext-axi for
 the streams and the AXI4-Lite port. Four benches test the hardest units
-separately.
+separately, and the connection table also has a bench of its own. The
+protocol models of the engine are checked with rumur outside CI, and each of
+their counterexamples has a test.
 
 Checks and where they live
 --------------------------
@@ -16,73 +18,108 @@ Reference model
 ~~~~~~~~~~~~~~~
 
 The model (dv/oe/model) is stepped once per cycle with what the port monitor
-sampled after the edge. It follows each message, verdict, frame, segment and
-register access, and it makes these checks in all top-level tests:
+sampled after the edge. It follows each message, verdict, frame, segment,
+command and register access, and it makes these checks in all top-level
+tests:
 
 - Each first beat is accepted or dropped for the reason and counter that the
   specification gives. ``o_msg_tready``, ``o_verdict_ready`` and
   ``o_conn_ready`` follow their rules, and verdicts bind to speculative first
-  beats in order.
-- Each frame on the MAC transmit stream is matched to a message, a pure ACK
-  or a host frame. Its header fields, its sequence number (snd_gnt), its
-  acknowledgement number and its window are checked, and so is its start,
-  which must not come before the specification's earliest cycle. The abort
-  mark must follow the verdict as known in the cycle the last beat was first
-  valid.
-- Each received frame is classified, and each app packet and host frame is
-  compared byte for byte with the model's expected one.
+  beats in order, across closes and reopens.
+- Each frame on the MAC transmit stream is matched to a message, a
+  retransmission, a probe, a pure ACK or a host frame. Its header fields,
+  sequence number, acknowledgement number and window are checked, and so is
+  its start, which must not come before the specification's earliest cycle.
+  The abort mark must follow the verdict as known in the cycle the last beat
+  was first valid, or the close of the frame's connection.
+- The model keeps each connection's timer by its ticks. Each retransmission
+  must answer an expiry or a third duplicate ACK that came before its grant,
+  carry a message that ended good and is not yet covered, keep message order
+  within a go-back, and come ahead of every new message granted after the
+  request. Each probe must answer an expiry with a probe wanted.
+- Each received frame is classified, RST, SYN and FIN are applied, and each
+  app packet and host frame is compared byte for byte with the model's
+  expected one.
 - Each register write response and read value matches the model, and so do
-  the counters and IRQ_STATUS read at quiet points.
-- At the end of a test each message has one end (acknowledged or
-  cancelled), a speculative message is acknowledged only after a pass, and
-  the engine owes nothing: no unsent message, pending ACK, packet or frame.
+  the counters, IRQ_STATUS, STATE, TIMER and RECOVER read at quiet points.
+- At the end of a test each accepted message has exactly one end
+  (acknowledged, cancelled or discarded for its reason), MSG_ACCEPTED equals
+  the sum of the end-state counters and the messages held, a speculative
+  message is acknowledged only after a pass, and the engine owes nothing: no
+  unsent message, pending ACK, packet or frame.
 
 Where the specification leaves a latency to the design, the model accepts a
 range. A segment's effect on the connection is taken to be seen within 8
 cycles of its last beat (``RX_LAG``) and freed space within 16 cycles more
-(``RELEASE_LAG``). The model bounds the words and segments held in each
-receive FIFO from below and above, and it reports a testbench error if a
-frame's room is not decided by the bounds, so the stimulus keeps room
-decidable.
+(``RELEASE_LAG``). Where an event may be applied on either side of another in
+that range (a frame end and a duplicate ACK, an ACK and an expiry, a close and
+a first beat, a cancel or a received frame), the model accepts either outcome
+and settles the state at the next event that decides it. It reports a
+testbench error if a frame's room is not decided by its bounds, so the
+stimulus keeps room decidable.
 
-The model has 40 self-tests of cases worked by hand from the specification
-(dv/oe/model/test_model.py). dv/oe/run.py runs them before the simulations.
+The model has 79 self-tests of cases worked by hand from the specification
+(dv/oe/model/test_model.py), among them the timer, go-back, fast
+retransmission, probes, RST, SYN and FIN, receive errors and the lifecycle.
+dv/oe/run.py runs them before the simulations.
 
 Peer
 ~~~~
 
-The peer (dv/oe/tb/peer.py) is the exchange end of each connection. It checks
-each frame that ends good with scapy, which rebuilds the IP and TCP
-checksums and parses the header itself, so a checksum error is found by
-code that shares nothing with the model. It checks the sequence
-number against the bytes it has accepted and the segment end against the
-window edge it has advertised. Frames with the abort mark are dropped, as a
-MAC with a bad FCS would make them.
+The peer (dv/oe/tb/peer.py) is the exchange end of each connection and an
+ordinary TCP receiver without reassembly. It checks each frame that reaches
+it with a good end with scapy, which rebuilds the IP and TCP checksums and
+parses the header itself, so a checksum error is found by code that shares
+nothing with the model. It checks the sequence number against the bytes it
+has accepted and the segment end against the window edge it has advertised,
+and it reports a segment that arrives ahead of its rcv_nxt while no earlier
+frame was lost or held. It answers every segment it rejects with an ACK at
+once, and a challenge ACK during its own reset with a RST at the ACK number.
+Frames with the abort mark are dropped, as a MAC with a bad FCS would make
+them.
 
 The peer acknowledges after a random delay, sends data of its stream and
-retransmits after three duplicate ACKs or 400 cycles without progress. On
-request it impairs the segments it sends: loss (the next segment follows at
-once, so the engine sees a gap), duplication, reordering, corruption, the FCS
-mark, old bytes, overlapping bytes, keepalives at rcv_nxt - 1, padding beyond
-the IP length and window changes that do not move the right edge back. It can
-also send host traffic (ARP requests, TCP to a foreign port, IP options,
-fragments).
+retransmits after three duplicate ACKs or 400 cycles without progress. Each
+impairment is a chance per frame, set by the test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - Impairments
+   * - engine to peer (good frames)
+     - loss, duplication, reordering behind the connection's next frame,
+       corruption (bad checksum), the FCS mark, a delay of some hundred cycles,
+       loss of pure ACKs only, and loss of the peer's answer to a frame
+   * - peer to engine (data segments)
+     - loss, duplication, a segment held back behind the connection's next
+       one, corruption, the FCS mark, old bytes, overlapping bytes,
+       keepalives at rcv_nxt - 1, padding beyond the IP length, window
+       changes that do not move the right edge back
+   * - windows and resets
+     - zero windows held for a set time, with the window update lost by
+       chance, and a RST at the peer's snd_nxt
+
+It can also send host traffic (ARP requests, TCP to a foreign port, IP
+options, fragments).
 
 Invariants
 ~~~~~~~~~~
 
 The top-level tests check these invariants:
 
-- Per connection, the bytes the peer accepted equal the good frames of passed
-  and ordinary messages, each once and in order.
+- Per connection and generation, the bytes the peer accepted equal the good
+  frames of passed and ordinary messages, each once and in order, whatever
+  was lost, duplicated or resent on the way.
 - The MAC transmit stream has no gap inside a frame, the mark only on a last
   beat, and correct checksums on each frame without the mark.
 - The app stream carries each connection's in-order bytes of the peer's
   stream once, and nothing from a frame with a bad FCS or checksum.
-- snd_una <= snd_nxt <= snd_gnt <= snd_una + snd_wnd, modulo 2^32, in the
-  connection registers read at quiet points.
+- snd_una <= snd_nxt <= snd_gnt, modulo 2^32, and a message frame ends at or
+  below the right edge advertised before its grant.
 - Every segment that must be answered is answered by a good frame that
   carries its rcv_nxt or a later one.
+- Every accepted message reaches exactly one end state.
 - A stalled output holds its beat, and all ready and valid outputs are low in
   reset.
 
@@ -134,54 +171,70 @@ Unit testbenches
        event meeting a take, a discard and a head reload, an aborted frame
        returning its message to the head, release rate, region wrap with
        all message sizes, OPEN with messages held, in flight and in
-       progress, a head waiting past a wrap of the time base. Then 60,000
-       random cycles and a reset in mid-traffic. The bench fails if any of
-       11 scenarios (take, discard, restore, abandoned frame, multi-message
-       release, read, wrap, open, orphaned message, end with take, late due)
-       was not reached.
+       progress, a head waiting past a wrap of the time base. New: a go-back
+       over void messages from a partly acknowledged first one, with a new
+       message sent during it; a fast retransmission, its withdrawal by an
+       ACK and a restart; the release hold with a full region and a
+       retransmission in flight; closes of several connections in one cycle
+       with their counts and reasons; events of an older generation. Then
+       60,000 random cycles and a reset in mid-traffic. The bench fails if
+       any of its 25 scenario counters stayed at zero.
      - a model of the buffer's contract in the bench: head fields and due
-       flag in each cycle, room, and each read at its latency
+       flag in each cycle, retransmission head, room, empty flag, release and
+       discard counts, and each read at its latency
    * - txframe (prg_oe_txframe and its three sub-units), cocotb, small,
        default, large
      - every_length (messages of 1 to 256 bytes, ready and stalled MAC, ACK
-       and probe frames between), back_to_back (a grant in every cycle, no
-       idle cycle between frames), backpressure, abort_mark (nine verdict
-       plans, from pass early to a verdict that changes while the MAC stalls
-       the last beat), host_frames (1 to 128 beats, over-long frames, a full
-       buffer), reset_mid_traffic
-     - a frame model in Python: each beat, the frame-end report, checksums, and
-       grant to first beat in two cycles
+       and probe frames between), back_to_back, backpressure, abort_mark
+       (nine verdict plans), host_frames, reset_mid_traffic, and new:
+       retransmit_probe (retransmissions of many lengths with the grant's
+       sum, probes with the grant's sequence number, under MAC stalls),
+       kills (a close while the grant is held, at its acceptance, in
+       mid-frame, in the cycle the last beat is first valid and one cycle
+       later)
+     - a frame model in Python: each beat, the frame-end report, checksums,
+       and grant to first beat in two cycles
    * - rxpath (prg_oe_rxparse, prg_oe_rxfifo, prg_oe_rxout), cocotb,
-       default, and mixed_traffic and gaps_and_stalls also at small and large
-     - mixed_traffic (every frame kind, 60 to 1,514 bytes and runts, back to
-       back), latency (summary by L + 2, first beat by L + 4),
-       trims_and_ranges (trims at every byte offset, old and out-of-order
-       ranges), gaps_and_stalls, app_fifo_full (fills by words, then by
-       segments), host_fifo_full (host stalled, app at full rate),
-       reset_mid_traffic
+       default, and mixed_traffic, gaps_and_stalls and receive_errors also at
+       small and large
+     - mixed_traffic, latency (summary by L + 2, first beat by L + 4),
+       trims_and_ranges, gaps_and_stalls, app_fifo_full, host_fifo_full,
+       reset_mid_traffic, and new: receive_errors (truncated and oversize
+       segments discarded and counted, three-beat segments, host frames cut
+       after 95 beats)
      - a model in Python with scapy frames: summaries, FIFO room, app and host
        output
    * - connsched (prg_oe_sched and prg_oe_conn), plain SystemVerilog, at 4,
        8 and 32 connections
-     - grant_timing (grant in cycle 2, 4 when speculative, 14 for 256
-       bytes), back_to_back, rollback, pending_ack, unresolved, ack_window
-       (across the sequence wrap), receive_table (every receive outcome,
-       rcv_nxt across the wrap), fairness, random (light and heavy load,
-       backpressure), reset, late_cancel_stall
+     - grant_timing, back_to_back, rollback, pending_ack, unresolved,
+       ack_window, receive_table (now with challenge ACKs, FIN and duplicate
+       ACKs), fairness, worst_case_wait, random, reset, late_cancel_stall.
+       The commands, timer, close and retransmission ports are driven, but
+       timers never expire and no connection closes here.
      - a model of the scheduling and sequence rules in the bench, with a
        required count of each event kind in the random test
+   * - conn (prg_oe_conn alone), cocotb, run from the connsched runner
+     - timer_backoff_failure, ack_meets_expiry, duplicate_acks,
+       window_probe (including a head exactly as long as the window),
+       rst_and_syn, fin, drain_and_abort (including an ABORT in a segment's
+       second cycle and an old frame end after a reopen), random_traffic
+     - a Python model of the table's contract, every output compared in
+       every cycle
 
 The fairness test bounds the wait of a connection frame by 1,038 cycles at
-eight connections, which is looser than the specification's 998.
-test_targets.frames_back_to_back checks the stated bound.
+eight connections, which is looser than the specification's bound.
+worst_case_wait and test_targets.frames_back_to_back check the stated bound.
 
 Top-level tests
 ---------------
 
 Top-level tests are in dv/oe/tests, one cocotb module per topic. Each test
 fails on any model or peer error, and most read the counters and sequence
-fields back at quiet points. The table gives the stimulus and what the test
+fields back at quiet points. The tables give the stimulus and what each test
 asserts on top of the model.
+
+Traffic, drops, registers and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +252,7 @@ asserts on top of the model.
      - 1,500 messages of mixed lengths, half speculative, verdicts passing
        65% around VERDICT_LATENCY (some exactly at it, some up to 30 cycles
        late), phased MAC, app and host backpressure, host frames both ways,
-       peer data with all impairments
+       peer data with impairments
      - verdicts mixed, data delivered, host frames both ways, and a nonzero
        count of late verdicts, aborted frames, trimmed, old and out-of-order
        segments, bad checksums, bad FCS and pure ACKs
@@ -215,12 +268,11 @@ asserts on top of the model.
        backpressure
      - the verdict queue filled and held the input
    * - test_drops.message_drops
-     - each first-beat and framing drop (lengths 0, 257, 511, closed and
-       absent connections, short, long, speculative), gaps before beats 1, 2,
-       8 and 15 of a 256-byte message and after the first beat of a
-       speculative one, acknowledgements held back until a room drop
+     - each first-beat and framing drop, gaps before beats 1, 2, 8 and 15 of
+       a 256-byte message and after the first beat of a speculative one,
+       acknowledgements held back until a room drop
      - each counter, the good message after each drop, an aborted frame for
-       the gap at beat 15, five gaps, IRQ_STATUS bit 0, a room drop
+       the gap at beat 15, IRQ_STATUS bit 0, a room drop
    * - test_drops.verdict_queue_full
      - 36 speculative messages with their verdicts withheld
      - 32 held, ``o_msg_tready`` low, all 36 accepted once verdicts come
@@ -230,40 +282,21 @@ asserts on top of the model.
      - 8, then 2 more app drops, 2 host drops and no app drop beside them,
        IRQ_STATUS bit 2
    * - test_drops.receive_errors
-     - bad TCP and IP checksums, the FCS mark, RST, SYN, IP options, a
-       fragment, a foreign port, a wrong MAC, an ACK above snd_nxt, FIN with
-       and without data, an older segment with another window
-     - the counts of each, FIN data delivered, the window of the newest
-       segment kept
+     - bad checksums, the FCS mark, challenged SYN and RST, host frames, an
+       ACK above snd_nxt, a FIN
+     - the counts of each, the FIN's data delivered
    * - test_drops.host_stall_keeps_segments_flowing
      - 200 back-to-back segments on two connections and 20 ARP frames, host
        stream stalled
      - no app drop, 11 host drops
-   * - test_registers.reset_values
-     - all mapped registers and unmapped addresses after reset, TIME across
-       its 16-bit wrap
-     - each read checked by the model
-   * - test_registers.strobes
-     - nine strobe patterns on the read-write and setup registers, commands
-       with partial strobes, writes to read-only registers, byte-addressed
-       sub-word writes
-     - SLVERR for partial command strobes, OKAY elsewhere
-   * - test_registers.slverr_rules
-     - unmapped addresses, setup writes to an open connection, a second OPEN,
-       OPEN above CONNECTIONS, unknown opcodes, bits above the command fields
-     - each response
-   * - test_registers.open_command
-     - OPEN of the last connection, then OPENs of up to seven connections,
-       each with a first beat at a growing offset from its BVALID cycle
-     - sequence fields and STATE, ``o_conn_ready``, a first beat in the OPEN
-       cycle
-   * - test_registers.counters_and_clear
-     - traffic, COUNTER_CLEAR at a quiet point, more traffic
-     - all counters zero after the clear
-   * - test_registers.interrupts
-     - one event of each status bit
-     - IRQ_STATUS 0xF, ``o_irq`` under each enable alone and none, clear by
-       writing one
+   * - test_drops.host_transmit
+     - host frames of 17 to 2,300 bytes with random gaps, messages between
+     - sent byte for byte and gapless, the one over 128 beats discarded
+   * - test_registers (six tests)
+     - reset values, nine strobe patterns, SLVERR rules, OPEN, counters and
+       COUNTER_CLEAR, interrupt bits 0 to 3, with the new registers, counters
+       and connection fields
+     - each response and read value
    * - test_reset.reset_in_mid_traffic
      - four resets at random points of full traffic with backpressure, then
        traffic again
@@ -273,12 +306,159 @@ asserts on top of the model.
        reset is released
      - all taken in the first cycle, ``o_verdict_ready`` low, the message
        dropped for its closed connection, the host frame sent and received
-   * - test_review (four tests)
-     - see Review findings
-     - see Review findings
-   * - test_targets (six tests)
-     - see Targets
-     - see Targets
+
+Requests that meet and protocol cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+test_meets places two requests at a range of cycle offsets around each other,
+for rows of the specification's "Where requests meet" table: grant_meets_ack,
+grant_meets_accepted_segment,
+verdict_meets_last_beat, frame_end_meets_grant, frame_end_meets_ack,
+frame_end_meets_pending_set, open_meets_first_beat,
+open_of_established_connection and first_beat_meets_verdict.
+
+test_protocol turns the earlier counterexamples and decisions of the protocol
+models into tests at the ports: window_past_right_edge,
+reordered_window_only_acks, fast_retransmission_withdrawn, persist_probe,
+verdict_entry_reuse, abort_then_ack and ack_on_unacceptable_segments (see
+Protocol models).
+
+Retransmission and impairments
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - test_recovery.fast_retransmission
+     - five messages, the first lost on the wire
+     - its resend follows the third duplicate ACK, once, long before the
+       timer
+   * - test_recovery.go_back_with_new_messages
+     - three messages lost and a fourth ahead of them
+     - the expiry resends all four in order, then two new ones follow
+   * - test_recovery.backoff_to_failure
+     - every frame lost
+     - expiries at the doubled timeout up to BACKOFF_LIMIT, then the failure,
+       IRQ_STATUS bit 6
+   * - test_recovery.expiry_meets_covering_ack
+     - an ACK of all outstanding data placed from ten cycles before to four
+       after the expiry tick
+     - at most one expiry and one resend per offset, expiries only at the
+       later offsets in one run, the boundary within the five cycles the
+       specification allows, backoff and retries 0 and the timer stopped
+   * - test_recovery.duplicate_acks_during_go_back
+     - three duplicate ACKs while a go-back is in progress
+     - no fast retransmission, DUP_ACKS + 3, STATE shows three and the
+       go-back
+   * - test_recovery.zero_window_probes
+     - a zero window with messages queued
+     - probes at the backed-off timeout, STATE bit 11 before the first probe
+       and after four, data only after a window update
+   * - test_recovery.recovery_across_the_wrap
+     - outstanding data across 2^32
+     - a fast retransmission just below the wrap and a go-back across it
+   * - test_recovery.resend_only_passed_messages
+     - a go-back over ordinary, passed, cancelled and waiting speculative
+       messages
+     - only the ordinary and passed ones are resent
+   * - test_impair (nine tests with one impairment each)
+     - 300 to 600 messages on four connections, 40% speculative, random
+       backpressure, with one of: engine frames lost, peer segments lost,
+       engine frames duplicated, peer segments duplicated, reordered,
+       corrupted, delayed, window changes (small windows), engine ACKs lost
+     - every accepted message ended, and the counter that the impairment must
+       move (resends, RX_OUT_OF_ORDER, RX_OLD, bad checksums, probes) is
+       nonzero
+   * - test_impair.peer_resets
+     - the peer resets a connection every 1,500 to 4,000 cycles, which is
+       then checked and opened again
+     - STATE reset after each RST, RX_RESETS equal to the resets applied
+   * - test_impair.all_impairments
+     - every impairment at once, small windows, resets
+     - as above, and frames were resent
+
+Lifecycle, receive errors and corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - test_lifecycle.drain_sends_queued_messages
+     - DRAIN with eight 200-byte messages against a 450-byte window, then
+       messages to the draining connection, then DRAIN of an idle
+       connection
+     - the queued messages sent and acknowledged, the later ones dropped,
+       the close at the first tick after the last release, IRQ_STATUS bit
+       4, sequence fields kept, later segments to the host stream
+   * - test_lifecycle.drain_fails_at_retry_limit
+     - DRAIN while the peer never answers
+     - the connection fails at the retry limit and its messages are
+       discarded
+   * - test_lifecycle.abort_in_flight
+     - ABORT with a frame stalled on the wire, messages queued, a message
+       arriving and three verdicts outstanding, then a reopen
+     - the frame ends with the mark, 5 discarded, 1 dropped, the old
+       verdicts taken, the next verdict bound to connection 1, the first
+       message after the reopen at SND_START
+   * - test_lifecycle.peer_reset_with_frame_on_wire
+     - a RST at rcv_nxt while a frame of the connection is stalled on the
+       wire, then traffic to the reset connection and a reopen
+     - the frame ends with the mark, 3 discarded, IRQ_STATUS bit 5,
+       messages dropped and segments to the host stream until the reopen
+   * - test_lifecycle.reopen_ignores_old_generation
+     - ABORT and OPEN at several distances while an old frame, an old
+       segment that acknowledges data and an old verdict are in flight,
+       then a cancelled and an ordinary message
+     - no old event changes the new generation, no stray frame, the first
+       message at SND_START
+   * - test_lifecycle.commands_in_wrong_states
+     - DRAIN, ABORT and OPEN in each state, partial strobes, connections
+       above CONNECTIONS
+     - each response and STATE
+   * - test_rxerrors.receive_error_rows
+     - each row of the receive errors table alone
+     - its counters and IRQ_STATUS bits
+   * - test_rxerrors.room_drop_keeps_ack_and_window
+     - a good segment dropped for room
+     - snd_una and the window move, the data waits for the peer's resend
+   * - test_rxerrors.rst_and_syn
+     - RST at, around and at the window's edges of rcv_nxt, SYN anywhere, a
+       RST that fails its checks
+     - reset, challenge ACK or no effect, as the table states
+   * - test_rxerrors.fin_rows
+     - FIN in order with and without data, retransmitted, out of order,
+       data after a FIN
+     - rcv_nxt, STATE bit 9, IRQ_STATUS bit 7, the answers
+   * - test_rxerrors.out_of_order_and_old
+     - out-of-order, partly old and wholly old segments
+     - a duplicate ACK at once, the trim, an answer to the old one
+   * - test_corners.cancel_meets_previous_ack
+     - a cancel of B placed around the cycle in which the ACK of A is applied
+     - both act, the next message takes B's sequence number
+   * - test_corners.send_buffer_filled_exactly
+     - messages that leave exactly 16 free words, none, 15, one descriptor
+       and none
+     - ``o_conn_ready`` and MSG_DROP_ROOM at each step
+   * - test_corners.reset_with_lifecycle_in_progress
+     - resets during go-back retransmissions, a drain and an abort, then
+       every port used in the first cycle after reset
+     - each kind of activity was in progress at some reset, every access
+       taken in the first cycle, an ABORT of a connection closed by reset
+       refused
+
+Review findings and targets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+test_review has one test per finding of the design review (see Review
+findings), and test_targets one per target (see Targets).
 
 .. list-table::
    :header-rows: 1
@@ -286,18 +466,104 @@ asserts on top of the model.
    * - Module
      - Sets
      - Time limit
-   * - test_smoke, test_traffic, test_drops, test_review
+   * - test_smoke, test_traffic, test_drops, test_review, test_corners
      - all five
-     - 300, 900, 600 and 900 s
+     - 300, 900, 600, 900 and 900 s
    * - test_registers
      - small, default, wide
      - 600 s
    * - test_reset
      - small, default, large
      - 600 s
+   * - test_meets, test_protocol
+     - small, default
+     - 600 s
    * - test_targets
      - default
      - 600 s
+   * - test_recovery, test_lifecycle
+     - small, default, wide
+     - 900 s
+   * - test_impair
+     - small, default, large
+     - 1,200 s
+   * - test_rxerrors
+     - small, default
+     - 900 s
+
+Corner cases
+------------
+
+Each corner case of this plan is covered by the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Corner case
+     - Test
+   * - back-to-back messages of one connection, the second granted at the
+       first one's tail
+     - test_review.e1_back_to_back_one_connection
+   * - a verdict exactly at the deadline, one cycle late, and in the cycle
+       its last beat is first valid, with MAC stalls
+     - test_review.e5_verdict_at_the_deadline,
+       test_meets.verdict_meets_last_beat
+   * - a grant meets an ACK or an accepted segment of its connection
+     - test_meets.grant_meets_ack, test_meets.grant_meets_accepted_segment
+   * - a frame end meets a grant, an ACK, or a pending-ACK set
+     - test_meets.frame_end_meets_grant, test_meets.frame_end_meets_ack,
+       test_meets.frame_end_meets_pending_set
+   * - OPEN meets a first beat, or a connection that is live
+     - test_meets.open_meets_first_beat,
+       test_meets.open_of_established_connection
+   * - a cancel meets the ACK of the message before it
+     - test_corners.cancel_meets_previous_ack
+   * - an expiry meets an ACK that covers all outstanding data
+     - test_recovery.expiry_meets_covering_ack
+   * - a third duplicate ACK during a go-back
+     - test_recovery.duplicate_acks_during_go_back
+   * - an ACK passes a message waiting to be resent, or withdraws a fast
+       retransmission
+     - test_protocol.fast_retransmission_withdrawn,
+       test_recovery.go_back_with_new_messages
+   * - sequence numbers across 2^32 during recovery
+     - test_recovery.recovery_across_the_wrap
+   * - a zero window, or a head larger than the window, with the window
+       update lost
+     - test_recovery.zero_window_probes, test_protocol.persist_probe
+   * - a close with a frame on the wire, a message in progress and verdicts
+       outstanding
+     - test_lifecycle.abort_in_flight,
+       test_lifecycle.peer_reset_with_frame_on_wire
+   * - a reopen with an old frame, segment and verdict still in flight
+     - test_lifecycle.reopen_ignores_old_generation
+   * - a drain that ends or fails
+     - test_lifecycle.drain_sends_queued_messages,
+       test_lifecycle.drain_fails_at_retry_limit
+   * - a command in a state that refuses it, and one that meets a close of
+       its own
+     - test_lifecycle.commands_in_wrong_states
+   * - the send buffer filled to exactly its room by words and by
+       descriptors
+     - test_corners.send_buffer_filled_exactly
+   * - the verdict queue full
+     - test_drops.verdict_queue_full
+   * - both receive FIFOs full, the host stream stalled under app traffic
+     - test_drops.receive_room_drops,
+       test_drops.host_stall_keeps_segments_flowing
+   * - a good segment dropped for room
+     - test_rxerrors.room_drop_keeps_ack_and_window
+   * - every receive error, RST, SYN and FIN row
+     - test_rxerrors.receive_error_rows, test_rxerrors.rst_and_syn,
+       test_rxerrors.fin_rows
+   * - a gap inside a message, before its last beat included
+     - test_drops.message_drops
+   * - reset in mid-traffic, during recovery and closes, and every port in
+       the first cycle after it
+     - test_reset.reset_in_mid_traffic,
+       test_reset.access_in_first_cycle_after_reset,
+       test_corners.reset_with_lifecycle_in_progress
 
 Review findings
 ---------------
@@ -326,9 +592,10 @@ case. Each is covered as follows.
        pending_ack
    * - E3. After a lost ACK the peer resends old bytes, and the engine must
        answer them.
-     - test_traffic.mixed_traffic (old segments and keepalives, RX_OLD
-       asserted nonzero, every segment that must be answered answered),
-       connsched receive_table
+     - test_review.e3_old_segments_answered (the peer loses the engine's
+       ACKs and resends old segments and keepalives, each of which must get
+       exactly one pure ACK), test_rxerrors.out_of_order_and_old,
+       test_impair.engine_acks_lost, connsched receive_table
    * - E4. One frame-ordered receive FIFO is blocked by a stalled host
        stream.
      - test_drops.host_stall_keeps_segments_flowing,
@@ -340,16 +607,72 @@ case. Each is covered as follows.
        cycle late, with 0 and 3 stall cycles on the last beat, and a pass
        during a 4-cycle stall, the start cycle asserted in each case),
        txframe abort_mark, connsched late_cancel_stall
-   * - The verdicts of dropped speculative messages must still be consumed,
-       so later verdicts bind to the right message.
+   * - The verdicts of dropped speculative messages, and of messages of a
+       connection that was aborted or reopened, must still be consumed, so
+       later verdicts bind to the right message.
      - test_review.verdict_binding (12 drops of four kinds, each followed by
        a speculative message that the skipped verdict would have decided
-       wrongly)
+       wrongly), test_lifecycle.abort_in_flight,
+       test_lifecycle.reopen_ignores_old_generation
 
-test_review.e3_old_segments_answered makes the peer lose the engine's ACKs
-and resend old segments and keepalives, each of which must get exactly one
-pure ACK. The mixed traffic tests also send old segments and keepalives as
-impairments.
+Protocol models
+---------------
+
+``make model`` runs the Murphi models of the message protocol and of the
+pipelines outside CI. The Order-entry protocol models notes give each run's
+size, result and what it leaves out. Nine runs are made: messages_transmit,
+messages_receive, messages_lifecycle, messages_drain, pipeline_transmit,
+pipeline_receive, pipeline_retransmit, pipeline_lifecycle and
+pipeline_lifecycle_receive.
+
+Each counterexample the models found is meant to become a test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Counterexample
+     - Model
+     - Test
+   * - window past the peer's right edge
+     - message model
+     - test_protocol.window_past_right_edge, connsched ack_window
+   * - window invariant after reordered ACKs
+     - message model
+     - test_protocol.reordered_window_only_acks
+   * - fast retransmission after the ACK
+     - message model
+     - test_protocol.fast_retransmission_withdrawn, conn duplicate_acks
+   * - lost window update
+     - message model
+     - test_protocol.persist_probe, test_recovery.zero_window_probes, conn
+       window_probe
+   * - verdict entry reused
+     - pipeline_transmit
+     - test_protocol.verdict_entry_reuse
+   * - stale pure ACK after an abort
+     - pipeline_transmit
+     - test_protocol.abort_then_ack
+   * - pending ACK lost in a collision
+     - pipeline_receive
+     - test_meets.frame_end_meets_pending_set, connsched pending_ack
+   * - release under a retransmission
+     - pipeline_retransmit
+     - txbuf release hold scenario; test_recovery.expiry_meets_covering_ack
+       places the ACK around the expiry but writes no message into the
+       freed space, so the top-level test of the model notes is not written
+       yet
+   * - timer lost to a same-cycle ACK
+     - pipeline_retransmit
+     - conn random_traffic compares the timer with a model that has the
+       rule in every cycle; no top-level test yet
+   * - close after the last beat was offered
+     - pipeline_lifecycle
+     - txframe kills (a close in the cycle the last beat is first valid and
+       one cycle later); no top-level test yet
+   * - drain ends with the peer unacknowledged
+     - messages_drain
+     - no test yet
 
 Targets
 -------
@@ -401,13 +724,15 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets, 100 test runs and the model
+     - dv/oe/run.py on all five sets, 242 test runs and the model
        self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
-     - dv/oe_unit/run.py, 65 runs (txbuf 3, txframe 18, rxpath 11,
-       connsched 33)
+     - dv/oe_unit/run.py, 85 runs (txbuf 3, txframe 24, rxpath 14,
+       connsched 36 and conn 8)
    * - ``make test``
      - both of the above beside the gate's tests
+   * - ``make model``
+     - the protocol model runs, outside CI
 
 dv/oe/run.py takes ``--only`` with module or module.test names, ``--sets``,
 ``--jobs``, ``--build``, ``--rtl`` and ``--list``, and prints a table of
@@ -416,15 +741,17 @@ bench names, ``--jobs``, ``--build`` and ``--rtl``, and the runner of each
 bench also takes ``--config``, ``--test`` and ``--seed``. Both runners end
 with ``N passed, N failed``. A failing test listed in dv/known_issues.txt
 (``oe.`` or ``unit.connsched.`` names) counts as neither. Setting PRG_SEED
-moves the seeds of the mixed and stress tests, to explore beyond the fixed
-ones.
+moves the seeds of the mixed, stress and impairment tests, to explore beyond
+the fixed ones.
 
 Results
 -------
 
-For this plan we ran ``python3 dv/oe/run.py --sets default --jobs 2``, with
-``--rtl`` naming a copy of the committed RTL. It ended ``29 passed, 0
-failed`` (the model self-tests and 28 tests) in 107 s.
+We ran ``python3 dv/oe/run.py --sets default --jobs 2``, with ``--rtl``
+naming a copy of the RTL as it stood before retransmission, probes and the
+connection lifecycle were added. It ended ``29 passed, 0 failed`` (the model
+self-tests and 28 tests) in 107 s. The figures below come from that run and
+have not been measured again on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -496,34 +823,29 @@ The random tests of the same run gave these counts:
      - 0, 1
 
 The stress test held the message input with a full verdict queue in 27,110
-cycles. The other four sets and the unit benches were not run for this plan.
-We compiled the txbuf bench at (4, 2048) alone, and it does not build: it
-still reads TXBUF_READ_LATENCY from prg_oe_pkg, which no longer declares it.
+cycles. The other four sets and the unit benches were not part of that run.
 
 What is not covered yet
 -----------------------
 
 - Coverage. The engine's tests run on plain builds, and no line, branch or
-  cover-point figure is collected for the engine. ``make coverage`` checks
-  the gate only.
+  cover-point figure is collected for the engine. There is no coverage
+  closure for it.
 - Formal. No property of the engine is proved.
-- Mutants. dv/mutants/oe_mutants.tsv holds 30 rows, 19 in control logic
-  and 11 in data after each line was read (the draw aimed at half and half).
-  28 are killed by their named test, and OE05 and OE07 are waived with their
-  reasons. OE03 left the table when its line was rewritten, and OE31 was
-  drawn in its place. ``make mutants`` runs this table beside the gate's.
-- Protocol models. ``make model`` runs the Murphi models of the message
-  protocol and of the pipelines outside CI. The order-entry protocol model
-  notes give their sizes, results and what they leave out.
-- Features of the next version (Order-entry TCP engine design notes, "Not in
-  this version") are not built and not tested. The peer does not lose or
-  corrupts the engine's frames, because the engine would not recover.
-- Verdict binding across an abort and a reopen of a connection needs the
-  lifecycle and is not tested.
+- Layout. This plan has no layout result of the engine's current RTL.
+- Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
+  mutants`` runs them beside the gate's. No mutant result of the current RTL
+  is part of this plan.
+- Three counterexamples of the retransmission and lifecycle runs have no
+  top-level test, and one has no test at all (see Protocol models).
+- The connsched bench never lets a timer expire or a connection close. The
+  conn bench covers those rules for the table alone.
 - test_targets runs on the default set only, test_registers not on large
-  and deep, and test_reset not on deep and wide.
+  and deep, test_reset not on deep and wide, test_meets, test_protocol and
+  test_rxerrors only on small and default, and test_recovery, test_impair
+  and test_lifecycle on three sets each.
 - The model accepts a range of cycles where the specification leaves a
-  latency to the design (``RX_LAG``, ``RELEASE_LAG``), so a slower legal
-  path is not flagged.
+  latency to the design (``RX_LAG``, ``RELEASE_LAG``), and either outcome
+  where two events may be applied in either order within it, so a slower
+  legal path is not flagged.
 - There is no gate-level simulation of the engine.
-- The Design review document does not list the engine's findings yet.
