@@ -261,9 +261,11 @@ The engine's plan was reviewed in the same way before its RTL was written,
 by one reviewer who read only the requirements and the plan. The protocol
 models of the engine (see the order-entry protocol model notes) then found
 four more cases before the connection table and the scheduler were written,
-and three rules for events that meet in one cycle. Top-level tests of the
-engine are ``module.test`` in dv/oe/tests, its unit benches are in
-dv/oe_unit, and model runs are named as in ``make model``.
+and three rules for events that meet in one cycle. Their runs with
+retransmission and the connection lifecycle found four more, the last four
+rows below. Top-level tests of the engine are ``module.test`` in dv/oe/tests,
+its unit benches are in dv/oe_unit, and model runs are named as in ``make
+model``.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +284,8 @@ dv/oe_unit, and model runs are named as in ``make model``.
        the sequence numbers of new messages and pure ACKs and for the window
        check, and moved back on an abort. Later frames of a connection wait
        while its speculative frame is unresolved.
-     - test_review.e1_back_to_back_one_connection; pipeline_transmit
+     - test_review.e1_back_to_back_one_connection; unit connsched
+       back_to_back and rollback; pipeline_transmit
    * - A peer segment sets the pending ACK and the connection's next frame is
        a speculative order that is cancelled. Cleared at the grant, the ACK
        is never sent. Cleared at any frame end, a second segment accepted
@@ -290,8 +293,9 @@ dv/oe_unit, and model runs are named as in ``make model``.
      - high
      - The pending ACK is cleared only at a good frame end whose carried
        acknowledgement equals rcv_nxt at that moment.
-     - test_review.e2_cancelled_frames_with_peer_data; pipeline_receive
-       (fails with the clear at the grant or at any good end)
+     - test_review.e2_cancelled_frames_with_peer_data; unit connsched
+       pending_ack; pipeline_receive (fails with the clear at the grant or at
+       any good end)
    * - The engine's ACK is lost and the peer retransmits bytes wholly before
        rcv_nxt. Nothing is delivered and nothing is sent, so the peer retries
        to its limit.
@@ -299,7 +303,9 @@ dv/oe_unit, and model runs are named as in ``make model``.
      - Every good non-RST segment that is wholly old or fails acceptability
        sets the pending ACK (RFC 9293, section 3.10.7.4), keepalives at
        rcv_nxt - 1 included.
-     - test_review.e3_old_segments_answered
+     - test_review.e3_old_segments_answered,
+       test_rxerrors.out_of_order_and_old, test_impair.engine_acks_lost;
+       unit connsched receive_table
    * - One receive FIFO in frame order: an ARP frame waits at its head while
        the host stream is stalled, and exchange segments behind it are
        dropped for room.
@@ -308,7 +314,7 @@ dv/oe_unit, and model runs are named as in ``make model``.
        FIFOs. The ACK and window of a good segment dropped for room still
        reach the connection.
      - test_drops.host_stall_keeps_segments_flowing,
-       test_drops.receive_room_drops
+       test_drops.receive_room_drops; unit rxpath host_fifo_full
    * - The verdict passed through the verdict queue, the descriptor and the
        frame builder, so with the gate's 12-cycle verdict every speculative
        frame started in cycle 6 would end aborted.
@@ -317,17 +323,20 @@ dv/oe_unit, and model runs are named as in ``make model``.
        multiplexer from that register, selected by the frame's verdict index.
        The deadline is VERDICT_LATENCY plus one, and the mark is latched at
        the first offer of the last beat.
-     - test_review.e5_verdict_at_the_deadline, unit txframe abort_mark
+     - test_review.e5_verdict_at_the_deadline,
+       test_meets.verdict_meets_last_beat; unit txframe abort_mark, unit
+       connsched late_cancel_stall
    * - A speculative message's verdict must stay bound to it through every
        later event, so that a stale verdict never applies to another
        message.
      - medium
      - Every speculative first beat takes the next verdict, also one whose
-       message is dropped, and descriptors carry the connection's
-       generation. Abort and reopen come with the connection lifecycle, in
-       the next version.
-     - test_review.verdict_binding (dropped speculative messages); abort and
-       reopen not yet testable
+       message is dropped or whose connection closes, and descriptors,
+       frame ends and verdict entries carry the connection's generation.
+     - test_review.verdict_binding (dropped speculative messages),
+       test_lifecycle.abort_in_flight,
+       test_lifecycle.reopen_ignores_old_generation; messages_lifecycle,
+       pipeline_lifecycle
    * - A window-only segment reordered ahead of an older one moves SND.WL1
        past it. The older segment's ACK then advances snd_una, its smaller
        window fails RFC 9293's update test, and the next message is sent past
@@ -358,3 +367,39 @@ dv/oe_unit, and model runs are named as in ``make model``.
      - The set wins over the clear.
      - pipeline_receive (fails with the clear winning); unit connsched
        pending_ack
+   * - A go-back grants A's retransmission in the cycle in which the ACK
+       covering A is applied. The send buffer then releases A before the
+       frame has read its payload, and a message written into the freed
+       space goes out under A's header and checksum.
+     - high
+     - A message is released only when snd_una has passed its end and no
+       frame that is granted or on the MAC stream reads it.
+     - pipeline_retransmit (fails with the release not waiting); unit txbuf
+       release hold scenario; test_recovery.expiry_meets_covering_ack places
+       the ACK around the resend, but no top-level test yet writes a message
+       into the freed space
+   * - B's frame ends good in the cycle in which the ACK of A is applied. The
+       ACK compares with snd_nxt from before B's end, stops the timer, and B
+       is lost and never resent.
+     - high
+     - The timer is decided on the fields after every event of the cycle,
+       so it restarts when snd_una differs from snd_nxt after the frame end.
+     - pipeline_retransmit (fails with the old compare); unit conn
+       random_traffic; no top-level test yet
+   * - An ABORT comes in the cycle in which a speculative frame's last beat
+       is first offered with its mark latched clear, while the MAC is not
+       ready. The frame must end with the mark and the beat must not change,
+       and both cannot hold.
+     - medium
+     - A close marks every frame whose last beat has not been offered by the
+       end of the close cycle. A frame offered earlier keeps its latched
+       mark and may end good, and its message counts as discarded.
+     - pipeline_lifecycle (fails with either rule); unit txframe kills; no
+       top-level test yet
+   * - A peer data byte sets the pending ACK of a connection that holds no
+       message, and DRAIN follows. The drain ends at once, the close clears
+       the pending ACK, and the byte is never acknowledged.
+     - medium
+     - A drain ends only in a tick in which the send buffer is empty and the
+       pending ACK is clear.
+     - messages_drain (fails with the old rule); no test yet
