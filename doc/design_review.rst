@@ -385,7 +385,7 @@ model``.
      - The timer is decided on the fields after every event of the cycle,
        so it restarts when snd_una differs from snd_nxt after the frame end.
      - pipeline_retransmit (fails with the old compare); unit conn
-       random_traffic; no top-level test yet
+       ack_meets_frame_end; no top-level test yet
    * - An ABORT comes in the cycle in which a speculative frame's last beat
        is first offered with its mark latched clear, while the MAC is not
        ready. The frame must end with the mark and the beat must not change,
@@ -402,4 +402,5 @@ model``.
      - medium
      - A drain ends only in a tick in which the send buffer is empty and the
        pending ACK is clear.
-     - messages_drain (fails with the old rule); no test yet
+     - messages_drain (fails with the old rule); unit conn
+       drain_waits_for_ack; no top-level test yet

@@ -538,8 +538,8 @@ Closes
 A live connection closes by ABORT, by a RST at rcv_nxt (applied in the
 segment's second cycle), by the end of a drain or by a failure. The last two
 are decided in the connection's tick. A drain ends in the first tick in which
-the send buffer reports empty and the pending ACK is clear, so the peer's last
-bytes are acknowledged first. When two closes meet in one cycle the command
+the send buffer reports empty, the pending ACK is clear and no segment of the
+same cycle sets it, so the peer's last bytes are acknowledged first. When two closes meet in one cycle the command
 goes first, then the segment, then the tick. The close clears the pending ACK,
 FIN received, the go-back flag, the probe request and the duplicate count,
 and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
@@ -569,9 +569,10 @@ the close can end good. A killed frame is reported aborted and not late.
 
 Frame ends and segment summaries carry a stale mark: a frame end when its
 connection closed after the grant, a summary when its connection closed
-after the frame was classified. A marked event changes nothing in the
-connection table, the scheduler or the send buffer. The generation check
-below keeps them away from a reopened connection as well.
+after the frame was classified. The connection table ignores a marked event.
+The scheduler and the send buffer ignore the end of a frame of a closed
+connection by its generation and by the connection's closed state, which
+they keep until the next OPEN.
 
 Generations
 ~~~~~~~~~~~
@@ -858,6 +859,15 @@ hold the rules that the ports show least directly:
      - ``timer_only_when_live``, ``one_tick_per_cycle``
      - a running timer belongs to a live connection and has ticks left, and
        one connection ticks per cycle
+   * - conn
+     - ``outstanding_data_timed``, ``ack_with_message_end_keeps_timer``
+     - sent data not yet acknowledged always has a running timer, also after
+       an ACK and a good message end in one cycle
+   * - conn
+     - ``drained_only_empty_without_pending``,
+       ``drain_ends_at_first_quiet_tick``
+     - a drain ends only in a tick with the buffer empty and no ACK pending,
+       and in the first such tick without a segment or command
    * - conn
      - ``go_back_only_with_data_outstanding``
      - a go-back starts only with the recover point away from snd_una

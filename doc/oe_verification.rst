@@ -217,7 +217,8 @@ Unit testbenches
      - timer_backoff_failure, ack_meets_expiry, duplicate_acks,
        window_probe (including a head exactly as long as the window),
        rst_and_syn, fin, drain_and_abort (including an ABORT in a segment's
-       second cycle and an old frame end after a reopen), random_traffic
+       second cycle and an old frame end after a reopen), ack_meets_frame_end,
+       drain_waits_for_ack, stale_events, random_traffic
      - a Python model of the table's contract, every output compared in
        every cycle
 
@@ -664,15 +665,14 @@ Each counterexample the models found is meant to become a test:
        yet
    * - timer lost to a same-cycle ACK
      - pipeline_retransmit
-     - conn random_traffic compares the timer with a model that has the
-       rule in every cycle; no top-level test yet
+     - conn ack_meets_frame_end; no top-level test yet
    * - close after the last beat was offered
      - pipeline_lifecycle
      - txframe kills (a close in the cycle the last beat is first valid and
        one cycle later); no top-level test yet
    * - drain ends with the peer unacknowledged
      - messages_drain
-     - no test yet
+     - conn drain_waits_for_ack; no top-level test yet
 
 Targets
 -------
@@ -727,8 +727,8 @@ Running
      - dv/oe/run.py on all five sets, 242 test runs and the model
        self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
-     - dv/oe_unit/run.py, 85 runs (txbuf 3, txframe 24, rxpath 14,
-       connsched 36 and conn 8)
+     - dv/oe_unit/run.py, 88 runs (txbuf 3, txframe 24, rxpath 14,
+       connsched 36 and conn 11)
    * - ``make test``
      - both of the above beside the gate's tests
    * - ``make model``
@@ -836,8 +836,9 @@ What is not covered yet
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
   mutants`` runs them beside the gate's. No mutant result of the current RTL
   is part of this plan.
-- Three counterexamples of the retransmission and lifecycle runs have no
-  top-level test, and one has no test at all (see Protocol models).
+- The four counterexamples of the retransmission and lifecycle runs are
+  tested in the unit benches only, with no top-level test yet (see Protocol
+  models).
 - The connsched bench never lets a timer expire or a connection close. The
   conn bench covers those rules for the table alone.
 - test_targets runs on the default set only, test_registers not on large
