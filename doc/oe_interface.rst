@@ -903,7 +903,8 @@ Where requests meet
        frame), and the ACK advances snd_una
    * - a close of c (abort, reset, failure, end of drain) while a frame of c
        is granted or on the MAC stream
-     - the frame is sent whole and ends with the abort mark
+     - the frame is sent whole and ends with the abort mark, unless its last
+       beat was first offered before the close cycle; its end changes nothing
    * - a close of c and a message for c in progress
      - the message is dropped (MSG_DROP_CONN), its beats discarded up to its
        last beat
