@@ -318,7 +318,8 @@ module prg_oe_sched
     assign end_here = i_end_valid && i_end.conn == CONN_W'(conn);
     assign done_here = i_frame_done_valid && i_frame_done.conn == CONN_W'(conn)
         && i_frame_done.kind != FRAME_HOST;
-    assign done_current = done_here && live[conn] && i_frame_done.generation == view.generation;
+    assign done_current = done_here && live[conn] && i_frame_done.generation == view.generation
+        && !i_frame_done.stale;
     assign abort_here = done_current && i_frame_done.kind == FRAME_MESSAGE && !i_frame_done.good
         && !i_frame_done.dropped;
     assign granted_now = event_valid_r && event_r.kind == FRAME_MESSAGE
@@ -594,7 +595,12 @@ module prg_oe_sched
     // The other fields of the view belong to the registers and the connection table
     logic unused_view;
     assign unused_view = ^{
-      view.snd_nxt, view.fin_received, view.backoff, view.timer_running, view.timer_ticks
+      view.snd_nxt,
+      view.fin_received,
+      view.probe_wanted,
+      view.backoff,
+      view.timer_running,
+      view.timer_ticks
     };
 
     // ASSERTIONS

@@ -611,6 +611,7 @@ module prg_oe_txframe
     frame_report.desc       = active.desc;
     frame_report.ack        = active.ack;
     frame_report.generation = active.generation;
+    frame_report.stale      = active_killed;
   end
 
   prg_oe_txframe_out #(

@@ -15,7 +15,7 @@ module prg_oe_txframe_out
     input logic i_mark_verdict,  // speculative message
     input logic [CONNECTIONS-1:0] i_kill_select,  // the frame's connection, none for host frames
     input logic [CONNECTIONS-1:0] i_close,
-    input frame_done_t i_frame,  // report fields, good ignored
+    input frame_done_t i_frame,  // report fields, good and late ignored
     output logic o_advance,
     // VERDICTS
     input verdict_state_e i_verdict_state[VERDICTS],
@@ -41,6 +41,8 @@ module prg_oe_txframe_out
   logic        [   VERDICTS-1:0] mark_select_r;
   logic        [CONNECTIONS-1:0] kill_select_r;
   frame_done_t                   tail_r;
+  logic        [CONNECTIONS-1:0] tail_select_r;
+  logic                          tail_closed;
 
   // The MAC handshake reaches the builder only as this load enable
   assign load = !mac_valid_r || i_mac_tx_tready;
@@ -128,17 +130,32 @@ module prg_oe_txframe_out
 
   assign transfer_last = o_mac_tx_tvalid && i_mac_tx_tready && mac_last_r;
 
+  // A close after the last beat is loaded no longer kills the frame, but its end is still
+  // reported stale up to the transfer
+  assign tail_closed   = (tail_select_r & i_close) != '0;
+
   always_ff @(posedge i_clk) begin
     if (o_advance && i_beat_last) begin
       tail_r <= i_frame;
+    end else if (tail_closed) begin
+      tail_r.stale <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_select_r <= '0;
+    end else if (o_advance && i_beat_last) begin
+      tail_select_r <= i_kill_select;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (transfer_last) begin
-      o_frame_done      <= tail_r;
-      o_frame_done.good <= !o_mac_tx_tuser;
-      o_frame_done.late <= late;
+      o_frame_done       <= tail_r;
+      o_frame_done.good  <= !o_mac_tx_tuser;
+      o_frame_done.late  <= late;
+      o_frame_done.stale <= tail_r.stale || tail_closed;
     end
   end
 
@@ -184,6 +201,10 @@ module prg_oe_txframe_out
   killed_frame_not_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       transfer_last && kill_now |-> o_mac_tx_tuser && !late);
+
+  killed_frame_reported_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      transfer_last && kill_now |=> o_frame_done_valid && o_frame_done.stale);
 
   killed_frame_reported_aborted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -569,6 +569,8 @@ class TxframeBench:
         self.out_beats.append((now["data"], now["keep"], now["user"]))
         if now["last"]:
             self.last_offer = (self.out_frame.first_offer, True)
+            self.out_frame.transferred = cycle
+            self.out_frame.stale = self.out_frame.kill_window_closed(self.close_log, cycle)
             self.finish_frame(self.out_frame, now["user"])
             self.in_flight.popleft()
             self.done_due = (cycle + 1, self.out_frame, now["user"])
@@ -628,6 +630,8 @@ class TxframeBench:
                 self.stats["killed with the last beat stalled"] += 1
         if frame.kill_triggered:
             self.stats[f"kill plan {frame.kill_plan} {'killed' if frame.killed else 'sent good'}"] += 1
+        if frame.stale and not frame.killed:
+            self.stats["stale frames not killed"] += 1
         if frame.kind == FRAME_HOST and frame.grant_killed:
             self.stats["host grant with killed bit"] += 1
         if frame.message:
@@ -656,7 +660,7 @@ class TxframeBench:
         spec = frame.spec if frame.kind == FRAME_MESSAGE else 0
         expected = dict(kind=frame.kind, conn=frame.conn, length=frame.frame_length, good=int(not mark),
                         late=frame.late, spec=spec, dropped=int(frame.any_drop()), vidx=frame.vidx, desc=frame.desc,
-                        ack=frame.ack, generation=frame.generation)
+                        ack=frame.ack, generation=frame.generation, stale=frame.stale)
         for name, value in expected.items():
             self.expect(report[name] == value, f"{frame}: frame done {name} {report[name]}, expected {value}")
         expected_events = {name: 0 for name in EVENT_OF_KIND.values()}
@@ -1036,7 +1040,8 @@ async def kills(dut):
     bench.require(*[f"kill plan {plan} killed" for plan in ("hold", "accept", "mid", "first_offer")],
                   "kill plan after_offer sent good", "killed message frames", "killed retransmit frames",
                   "killed ack frames", "killed probe frames", "killed speculative frames",
-                  "killed with the last beat stalled", "host grant with killed bit", "host frames")
+                  "killed with the last beat stalled", "host grant with killed bit", "host frames",
+                  "stale frames not killed")
     assert not any(name.startswith("killed host") for name in bench.stats), "a host frame was killed"
     bench.finish()
 

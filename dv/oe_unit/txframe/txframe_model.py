@@ -72,6 +72,7 @@ FRAME_DONE = Layout(
     ("desc", 6),
     ("ack", 32),
     ("generation", 2),
+    ("stale", 1),
 )
 CONN_SETUP = Layout(
     ("remote_mac", 48),
@@ -206,6 +207,8 @@ class Frame:
     kill_pending: int = 0        # close seen while the grant was held, killed from the next cycle
     killed_at_accept: int = 0
     killed: int = 0
+    stale: int = 0
+    transferred: int = -1        # cycle its last beat was transferred
     serial: int = 0
     presented: int = -1
     accepted: int = -1
@@ -238,14 +241,15 @@ class Frame:
     def connection_frame(self):
         return self.kind != FRAME_HOST
 
-    def kill_window_closed(self, close_log, first_offer):
-        """A connection frame is killed by the grant's killed bit at its acceptance, or by a close of its
-        connection in any cycle from its acceptance to the first offer of its last beat."""
+    def kill_window_closed(self, close_log, last_cycle):
+        """Whether the grant's killed bit was set at its acceptance, or its connection closed in any cycle from
+        its acceptance to last_cycle. Up to the first offer of the last beat this kills a connection frame,
+        and up to the transfer of the last beat it makes the frame's end stale."""
         if not self.connection_frame:
             return 0
         if self.killed_at_accept:
             return 1
-        return int(any((close_log.get(cycle, 0) >> self.conn) & 1 for cycle in range(self.accepted, first_offer + 1)))
+        return int(any((close_log.get(cycle, 0) >> self.conn) & 1 for cycle in range(self.accepted, last_cycle + 1)))
 
     def any_drop(self):
         return self.message and (self.dropped or not self.end_ok)
