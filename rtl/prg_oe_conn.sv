@@ -849,9 +849,14 @@ module prg_oe_conn
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         live[conn] && snd_una_r[conn] != snd_nxt_r[conn] |-> running_r[conn]);
 
+    logic ack_with_end_before;
+
+    always_ff @(posedge i_clk) begin
+      ack_with_end_before <= i_rst_n && segment_here && late_advance_r && good_message && !closing;
+    end
+
     ack_with_message_end_keeps_timer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        segment_here && late_advance_r && good_message && !closing |=> running_r[conn]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_with_end_before |-> running_r[conn]);
 
     // Drain end
     logic tick_before;
