@@ -190,9 +190,12 @@ module prg_oe_csr
     return start;
   endfunction
 
-  // Live fields of a connection from the connection table
+  // Live fields of a connection from the connection table. The probe request is the
+  // scheduler's, and software sees the condition behind it instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic conn_words_t view_to_words(input conn_words_t setup_words,
                                                 input conn_view_t view);
+    /* verilator lint_on UNUSEDSIGNAL */
     conn_words_t words;
     words = setup_words;
     words[CONN_REG_STATE] = '0;

@@ -17,6 +17,7 @@ module prg_oe_rxparse
     input  logic            [           31:0] i_local_ip,
     input  conn_setup_t                       i_conn_setup      [CONNECTIONS],
     input  logic            [CONNECTIONS-1:0] i_conn_open,
+    input  logic            [CONNECTIONS-1:0] i_close,
     // SEGMENT SUMMARY
     output logic                              o_summary_valid,
     output seg_summary_t                      o_summary,
@@ -372,6 +373,23 @@ module prg_oe_rxparse
     end
   end
 
+  // A close of the matched connection after the class was made, and up to the summary, marks the
+  // segment stale, so that it cannot act on a connection opened again before its summary.
+  logic class_stale_r;
+  logic close_of_class;
+
+  assign close_of_class = i_close[CONN_INDEX_W'(class_conn_r)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_stale_r <= 1'b0;
+    end else if (beat_tcp) begin
+      class_stale_r <= 1'b0;
+    end else if (close_of_class) begin
+      class_stale_r <= 1'b1;
+    end
+  end
+
   // CHECKSUMS
   logic [BEAT_BYTES-1:0] tcp_select;
   logic [BEAT_BYTES-1:0] ip_select;
@@ -448,7 +466,9 @@ module prg_oe_rxparse
     summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated && !s1_oversize_r;
     summary_nxt.fcs_ok = !s1_user_r;
     summary_nxt.stored = beat_payload && class_store_r && payload_length_r != '0;
+    summary_nxt.stale = class_stale_r || close_of_class;
     if (beat_tcp) begin
+      summary_nxt.stale = 1'b0;
       summary_nxt.conn  = CONN_W'(hit_index);
       summary_nxt.seq   = field32(s1_data_r, AT_SEQ);
       summary_nxt.ack   = field32(s1_data_r, AT_ACK);

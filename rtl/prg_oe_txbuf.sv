@@ -234,9 +234,11 @@ module prg_oe_txbuf
   assign start_conn = CONN_BITS'(i_start.conn);
   assign end_conn = current_r.conn;
   assign take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE;
-  assign done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE;
+  assign done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE
+      && !i_frame_done.stale;
   assign retx_take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_RETRANSMIT;
-  assign retx_done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_RETRANSMIT;
+  assign retx_done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_RETRANSMIT
+      && !i_frame_done.stale;
   assign tick = i_time[AGE_TICK_W-1:0] == '1;
 
   conn_mask_t open_mask;

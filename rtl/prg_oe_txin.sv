@@ -423,7 +423,7 @@ module prg_oe_txin
     assign discarded = i_discard_valid && i_discard.spec
         && i_discard.vidx == VERDICT_INDEX_W'(entry) && i_discard.conn == entry_conn_r[entry]
         && i_discard.generation == entry_generation_r[entry];
-    assign sent = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE
+    assign sent = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE && !i_frame_done.stale
         && i_frame_done.spec && (i_frame_done.good || i_frame_done.dropped)
         && i_frame_done.vidx == VERDICT_INDEX_W'(entry) && i_frame_done.conn == entry_conn_r[entry]
         && i_frame_done.generation == entry_generation_r[entry];

@@ -73,6 +73,7 @@ module prg_oe_rxpath_tb
       .i_local_ip        (i_local_ip),
       .i_conn_setup      (conn_setup),
       .i_conn_open       (i_conn_open),
+      .i_close           ('0),
       .o_summary_valid   (o_summary_valid),
       .o_summary         (o_summary),
       .o_app_fifo_valid  (app_fifo_valid),

@@ -48,6 +48,7 @@ SUMMARY = Layout(
     ("checksum_ok", 1),
     ("fcs_ok", 1),
     ("stored", 1),
+    ("stale", 1),
 )
 DECISION = Layout(("deliver", 1), ("conn", CONN_W), ("skip", PAYLOAD_LENGTH_W), ("bytes", PAYLOAD_LENGTH_W))
 CONN_SETUP = Layout(

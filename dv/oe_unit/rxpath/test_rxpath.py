@@ -309,6 +309,7 @@ class RxBench:
                 continue
             self.checker.expect(seen[name] == value, f"{tag}: summary {name} is {seen[name]:#x}, "
                                 f"expected {value:#x}")
+        self.checker.expect(seen["stale"] == 0, f"{tag}: summary marked stale with no close")
         if frame.stored is not None:
             self.checker.expect(seen["stored"] == int(frame.stored),
                                 f"{tag}: stored is {seen['stored']}, expected {int(frame.stored)}")
