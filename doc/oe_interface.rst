@@ -656,8 +656,9 @@ order, in two steps.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
 snd_una becomes SEG.ACK, and the send buffer releases the messages that are
-now wholly acknowledged, oldest first, one per cycle. A message is released
-only while no frame that is granted or on the MAC stream reads it, and not
+now wholly acknowledged, oldest first, one per cycle. Messages of a
+connection are released only while no retransmission frame of that
+connection is granted or on the MAC stream, and a message is not released
 while it is offered for a retransmission, because a frame granted before the
 ACK may still read its bytes. Its room returns to ``o_conn_ready`` after the
 release. If SEG.ACK is above snd_nxt the segment is ignored
