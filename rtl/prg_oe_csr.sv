@@ -57,7 +57,6 @@ module prg_oe_csr
   localparam int unsigned CONN_WORDS = 2 ** CONN_FIELD_W;
   localparam int unsigned CONN_MAPPED_WORDS = int'(CONN_REG_RECOVER) + 1;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
-  localparam int unsigned COUNT_STEP_W = DESC_INDEX_W + 1;  // largest count of one event
   localparam int unsigned CONFIG_FIELD_W = 8;
   localparam int unsigned OPCODE_W = 4;
   localparam int unsigned COMMAND_CONN_LSB = 8;
@@ -390,7 +389,6 @@ module prg_oe_csr
   logic [RETRY_W-1:0] retry_limit_r;
   logic [IRQ_BITS-1:0] irq_status_r;
   logic [IRQ_BITS-1:0] irq_enable_r;
-  logic irq_r;
   word_t local_mac_low_written;
   word_t local_ip_written;
   // Waived because only the field bits of these merged words are stored.
@@ -403,7 +401,6 @@ module prg_oe_csr
   word_t irq_enable_written;
   word_t irq_clear_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IRQ_BITS-1:0] irq_event;
   logic [IRQ_BITS-1:0] irq_clear;
   word_t limits_word;
 
@@ -488,37 +485,6 @@ module prg_oe_csr
   end
 
   assign o_time = time_r;
-
-  // INTERRUPTS
-  always_comb begin
-    irq_event = '0;
-    irq_event[IRQ_MSG_DROP]     = i_txin_events.drop_length || i_txin_events.drop_connection
-        || i_txin_events.drop_room || i_txin_events.drop_gap || i_txin_events.drop_short
-        || i_txin_events.drop_long;
-    irq_event[IRQ_LATE_VERDICT] = i_sched_events.late_verdict;
-    irq_event[IRQ_RX_DROP] = i_rxparse_events.drop_app_room || i_rxparse_events.drop_host_room;
-    irq_event[IRQ_RX_ERROR] = i_rxparse_events.bad_checksum || i_rxparse_events.bad_fcs
-        || i_rxparse_events.truncated || i_rxparse_events.oversize;
-    irq_event[IRQ_DRAINED] = i_conn_events.drained;
-    irq_event[IRQ_PEER_RESET] = i_conn_events.peer_reset;
-    irq_event[IRQ_FAILED] = i_conn_events.failed;
-    irq_event[IRQ_PEER_FIN] = i_conn_events.fin;
-  end
-
-  assign irq_clear = write_enable && write_select.irq_status ? irq_clear_written[IRQ_BITS-1:0] : '0;
-
-  // An event in the cycle of a clearing write sets its bit again.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_r        <= 1'b0;
-    end else begin
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
-      irq_r        <= |(irq_status_r & irq_enable_r);
-    end
-  end
-
-  assign o_irq = irq_r;
 
   // CONNECTION SETUP
   conn_setup_t setup_r[CONNECTIONS];
@@ -629,91 +595,29 @@ module prg_oe_csr
       && |(command_select_r & command_still_allowed);
   assign o_command = command_r;
 
-  // EVENT COUNTERS
-  typedef logic [COUNT_STEP_W-1:0] step_t;
-
+  // COUNTERS AND INTERRUPTS
   word_t counter_r[COUNTERS];
-  logic [COUNTERS-1:0] counter_event;
-  step_t counter_step[COUNTERS];
   logic counter_clear;
-  step_t discarded;
-
-  always_comb begin
-    counter_event                                = '0;
-    counter_event[int'(COUNT_MSG_ACCEPTED)]      = i_txin_events.accepted;
-    counter_event[int'(COUNT_MSG_DROP_LENGTH)]   = i_txin_events.drop_length;
-    counter_event[int'(COUNT_MSG_DROP_CONN)]     = i_txin_events.drop_connection;
-    counter_event[int'(COUNT_MSG_DROP_ROOM)]     = i_txin_events.drop_room;
-    counter_event[int'(COUNT_MSG_DROP_GAP)]      = i_txin_events.drop_gap;
-    counter_event[int'(COUNT_MSG_DROP_SHORT)]    = i_txin_events.drop_short;
-    counter_event[int'(COUNT_MSG_DROP_LONG)]     = i_txin_events.drop_long;
-    counter_event[int'(COUNT_VERDICT_PASS)]      = i_txin_events.verdict_pass;
-    counter_event[int'(COUNT_VERDICT_CANCEL)]    = i_txin_events.verdict_cancel;
-    counter_event[int'(COUNT_MSG_CANCELLED)]     = i_sched_events.cancelled;
-    counter_event[int'(COUNT_MSG_DROPPED_HEAD)]  = i_sched_events.dropped_head;
-    counter_event[int'(COUNT_LATE_VERDICT)]      = i_sched_events.late_verdict;
-    counter_event[int'(COUNT_TX_MESSAGE_FRAMES)] = i_txframe_events.message_frame;
-    counter_event[int'(COUNT_TX_ACK_FRAMES)]     = i_txframe_events.ack_frame;
-    counter_event[int'(COUNT_TX_HOST_FRAMES)]    = i_txframe_events.host_frame;
-    counter_event[int'(COUNT_TX_ABORTED_FRAMES)] = i_txframe_events.aborted_frame;
-    counter_event[int'(COUNT_RX_FRAMES)]         = i_rxparse_events.frame;
-    counter_event[int'(COUNT_RX_APP_SEGMENTS)]   = i_rxparse_events.app_segment;
-    counter_event[int'(COUNT_RX_HOST_FRAMES)]    = i_rxparse_events.host_frame;
-    counter_event[int'(COUNT_RX_DROP_APP_ROOM)]  = i_rxparse_events.drop_app_room;
-    counter_event[int'(COUNT_RX_DROP_HOST_ROOM)] = i_rxparse_events.drop_host_room;
-    counter_event[int'(COUNT_RX_BAD_CHECKSUM)]   = i_rxparse_events.bad_checksum;
-    counter_event[int'(COUNT_RX_BAD_FCS)]        = i_rxparse_events.bad_fcs;
-    counter_event[int'(COUNT_RX_DELIVERED)]      = i_conn_events.delivered;
-    counter_event[int'(COUNT_RX_TRIMMED)]        = i_conn_events.trimmed;
-    counter_event[int'(COUNT_RX_OUT_OF_ORDER)]   = i_conn_events.out_of_order;
-    counter_event[int'(COUNT_RX_OLD)]            = i_conn_events.old_segment;
-    counter_event[int'(COUNT_ACKS)]              = i_conn_events.acked;
-    counter_event[int'(COUNT_LATE_PASS)]         = i_sched_events.late_pass;
-    counter_event[int'(COUNT_LATE_CANCEL)]       = i_sched_events.late_cancel;
-    counter_event[int'(COUNT_TX_RETRANSMIT)]     = i_txframe_events.retransmit_frame;
-    counter_event[int'(COUNT_TX_PROBE)]          = i_txframe_events.probe_frame;
-    counter_event[int'(COUNT_DUP_ACKS)]          = i_conn_events.dup_ack;
-    counter_event[int'(COUNT_FAST_RETRANSMITS)]  = i_conn_events.fast_retransmit;
-    counter_event[int'(COUNT_TIMEOUTS)]          = i_conn_events.timeout;
-    counter_event[int'(COUNT_RX_RESETS)]         = i_conn_events.peer_reset;
-    counter_event[int'(COUNT_RX_CHALLENGES)]     = i_conn_events.challenge;
-    counter_event[int'(COUNT_RX_FINS)]           = i_conn_events.fin;
-    counter_event[int'(COUNT_RX_TRUNCATED)]      = i_rxparse_events.truncated;
-    counter_event[int'(COUNT_RX_OVERSIZE)]       = i_rxparse_events.oversize;
-  end
-
-  // The send buffer reports released and discarded messages as counts
-  assign discarded = step_t'(i_txbuf_events.discarded);
-
-  always_comb begin
-    for (int counter = 0; counter < COUNTERS; counter++) begin
-      counter_step[counter] = step_t'(counter_event[counter]);
-    end
-    counter_step[int'(COUNT_MSG_ACKED)] = step_t'(i_txbuf_events.acked);
-    counter_step[int'(COUNT_DISCARDED_ABORT)] =
-        (i_txbuf_events.discard_reason == CLOSE_ABORT) ? discarded : '0;
-    counter_step[int'(COUNT_DISCARDED_RESET)] =
-        (i_txbuf_events.discard_reason == CLOSE_RESET) ? discarded : '0;
-    counter_step[int'(COUNT_DISCARDED_FAILED)] =
-        (i_txbuf_events.discard_reason == CLOSE_FAILED) ? discarded : '0;
-  end
 
   assign counter_clear = write_enable && write_select.counter_clear;
+  assign irq_clear = write_enable && write_select.irq_status ? irq_clear_written[IRQ_BITS-1:0] : '0;
 
-  // Saturating add, the carry out selects all ones
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || counter_clear) begin
-      for (int counter = 0; counter < COUNTERS; counter++) begin
-        counter_r[counter] <= '0;
-      end
-    end else begin
-      for (int counter = 0; counter < COUNTERS; counter++) begin
-        logic [CSR_DATA_W:0] sum;
-        sum = {1'b0, counter_r[counter]} + (CSR_DATA_W + 1)'(counter_step[counter]);
-        counter_r[counter] <= sum[CSR_DATA_W] ? '1 : sum[CSR_DATA_W-1:0];
-      end
-    end
-  end
+  prg_oe_csr_counters u_counters (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_txin_events   (i_txin_events),
+      .i_txbuf_events  (i_txbuf_events),
+      .i_sched_events  (i_sched_events),
+      .i_txframe_events(i_txframe_events),
+      .i_rxparse_events(i_rxparse_events),
+      .i_conn_events   (i_conn_events),
+      .i_counter_clear (counter_clear),
+      .o_counters      (counter_r),
+      .i_irq_clear     (irq_clear),
+      .i_irq_enable    (irq_enable_r),
+      .o_irq_status    (irq_status_r),
+      .o_irq           (o_irq)
+  );
 
   // READ ADDRESS
   // The address is registered on the AR handshake and the data formed from it in the next
@@ -960,7 +864,7 @@ module prg_oe_csr
   no_clear_on_partial_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_clear |-> w_strobe_full_r);
 
-  // Time base and interrupt
+  // Time base
   time_counts_every_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -968,37 +872,16 @@ module prg_oe_csr
       o_time
   ) + 1'b1);
 
-  irq_follows_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> o_irq == $past(
-      |(irq_status_r & irq_enable_r)
-  ));
-
-  irq_event_sets_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      irq_event != '0 |=> (irq_status_r & $past(
-      irq_event
-  )) == $past(
-      irq_event
-  ));
-
-  // Setup fields of an open connection and counters
+  // Setup fields of an open connection
   // The checks read packed copies, because Verilator rejects $past of an unpacked array
   // element and samples it wrongly through a net assigned from one.
   conn_setup_t [CONNECTIONS-1:0] setup_view;
   conn_start_t [CONNECTIONS-1:0] start_view;
-  word_t [COUNTERS-1:0] count_view;
-  step_t [COUNTERS-1:0] step_view;
 
   always_comb begin
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       setup_view[conn] = setup_r[conn];
       start_view[conn] = start_r[conn];
-    end
-    for (int counter = 0; counter < COUNTERS; counter++) begin
-      count_view[counter] = counter_r[counter];
-      step_view[counter]  = counter_step[counter];
     end
   end
 
@@ -1013,20 +896,6 @@ module prg_oe_csr
     no_setup_write_unless_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         setup_write[conn] |-> !conn_live[conn] && !command_pending_r[conn]);
-  end
-
-  for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_checks
-    counter_steps_by_its_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !counter_clear |=> 33'(count_view[counter]) == ($past(
-        33'(count_view[counter]) + 33'(step_view[counter])
-    ) > 33'(32'hFFFF_FFFF) ? 33'(32'hFFFF_FFFF) : $past(
-        33'(count_view[counter]) + 33'(step_view[counter])
-    )));
-
-    counter_cleared :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        counter_clear |=> count_view[counter] == '0);
   end
 `endif
 

@@ -19,7 +19,7 @@ COUNT = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 TXBUF_SIZES = {"small": (4, 2048), "default": (8, 4096), "large": (32, 16384)}
 TXBUF_CYCLES = 60000
 TXBUF_SEED = 20240611
-TXBUF_RTL = ["prg_oe_pkg.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.sv", "prg_oe_txbuf.sv"]
+TXBUF_RTL = ["prg_oe_pkg.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.sv", "prg_oe_txbuf_walk.sv", "prg_oe_txbuf.sv"]
 
 # The cocotb benches count their own tests and end with "N passed, N failed"
 SCRIPTS = {
