@@ -219,6 +219,7 @@ class Connection:
         self.pending_set_cycle = None
         self.last_ack = None
         self.last_grant_low = cycle
+        self.resend_frames = []  # (earliest grant, last cycle) of each retransmission frame seen
         self.sent_bytes = bytearray()  # bytes of messages whose frames ended good, in sequence order
         self.after_close = 0  # bytes of those that ended good after the close, beyond snd_nxt
         self.last_rx_visible = -100  # cycle from which the last good segment's effect may be seen
@@ -526,9 +527,12 @@ class EngineModel:
                     self.error(f"testbench: connection {conn.index} may fail or not, its last expiry met an ACK")
                 self._close(conn, State.FAILED, low, high)
                 return
-            conn.recover = conn.recover_low = conn.snd_nxt
             if optional:
+                # The ACK may have come first and kept the old recover point, so only that one is sure.
+                conn.recover = conn.snd_nxt
                 conn.loose.add(ConnReg.RECOVER)
+            else:
+                conn.recover = conn.recover_low = conn.snd_nxt
             if conn.fast is not None:
                 conn.fast_optional = True
             queue = []
@@ -753,8 +757,13 @@ class EngineModel:
                     self.loosen(Counter.MSG_DROP_CONN, above=1)
 
         # Messages held, sent or not
+        applied = self._ack_releases(conn, low)
         for m in list(conn.buffer) + list(conn.messages):
-            if m.end in (CANCELLED, DISCARDED) or m.end == ACKED and m.release_high + RX_LAG + RELEASE_LAG < low:
+            if m.end == ACKED and id(m) in applied:
+                released = applied[id(m)] is not None and applied[id(m)] + RELEASE_LAG < low
+            else:
+                released = m.end == ACKED and m.release_high + RX_LAG + RELEASE_LAG < low
+            if m.end in (CANCELLED, DISCARDED) or released:
                 continue
             if m.end == ACKED:
                 # Released or not by the close, so counted as acknowledged or discarded.
@@ -1058,7 +1067,7 @@ class EngineModel:
         conn = self.conns[c]
         low_words = low_desc = high_words = high_desc = 0
         freed_prefix = True
-        previous_release = None  # latest release of an acknowledged message before this one
+        applied = self._ack_releases(conn, cycle)
         for m in conn.buffer:
             if m.first_cycle > cycle - 1:
                 break
@@ -1068,33 +1077,76 @@ class EngineModel:
             if held:
                 low_words += m.words
                 low_desc += 1
-            release = m.release_high if m.release_high is not None else m.release_cycle
-            if m.resend_asked and m.end == ACKED:
+            if m.end == ACKED:
+                surely_free = applied[id(m)] is not None and applied[id(m)] + RELEASE_LAG <= cycle
+            else:
+                release = m.release_cycle
+                if release is None and cancelled and m.frames == []:
+                    # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
+                    # so it left the buffer without one.
+                    known = m.verdict_cycle + 1 + GRANT_PIPE
+                    if self.mac_idle is not None and self.mac_idle >= known:
+                        release = known
+                surely_free = release is not None and release + RX_LAG + RELEASE_LAG <= cycle
+            freed_prefix = freed_prefix and surely_free
+            if not freed_prefix:
+                high_words += m.words
+                high_desc += 1
+        return low_words, low_desc, high_words, high_desc
+
+    def _ack_releases(self, conn, cycle):
+        """Latest cycle in which each acknowledged message of the buffer is released, keyed by id, or None where
+        a frame the model has not yet seen may still hold it back."""
+        applied = {}
+        previous = None
+        for m in conn.buffer:
+            if m.end != ACKED:
+                continue
+            release = m.release_high
+            if m.resend_asked:
                 # A resend granted before the ACK holds the message until its frame ends. Once the MAC stream has
                 # idled after every grant that could come before the ACK, the last resend seen is that frame.
                 if self.mac_idle is None or self.mac_idle < m.release_cycle + RX_LAG + GRANT_PIPE:
                     release = None
                 else:
                     release = max(release, m.resend_end + 1)
-            if m.end == ACKED and release is not None:
+            if release is not None and previous is not None:
                 # Released oldest first, one per cycle.
-                if previous_release is not None:
-                    release = max(release, previous_release + 1)
-                previous_release = release
-            elif m.end == ACKED:
-                previous_release = 1 << 62
-            if release is None and cancelled and m.frames == []:
-                # With the MAC stream idle this long after the cancel, no frame of the message can be granted,
-                # so it left the buffer without one.
-                known = m.verdict_cycle + 1 + GRANT_PIPE
-                if self.mac_idle is not None and self.mac_idle >= known:
-                    release = known
-            surely_free = release is not None and release + RX_LAG + RELEASE_LAG <= cycle
-            freed_prefix = freed_prefix and surely_free
-            if not freed_prefix:
-                high_words += m.words
-                high_desc += 1
-        return low_words, low_desc, high_words, high_desc
+                release = self._release_gap(conn, max(release + RX_LAG, previous + 1), cycle)
+            elif release is not None:
+                release = self._release_gap(conn, release + RX_LAG, cycle)
+            applied[id(m)] = release
+            previous = release if release is not None else 1 << 62
+        return applied
+
+    def _release_gap(self, conn, start, cycle):
+        """First cycle from start in which no retransmission frame of the connection is granted or on the MAC
+        stream, or None if a frame not yet seen may cover it."""
+        moved = True
+        while moved:
+            moved = False
+            for grant, end in conn.resend_frames:
+                if grant <= start <= end:
+                    start = end + 1
+                    moved = True
+        unseen = (self.previous_first if self.previous_first is not None else 0) - GRANT_LEAD
+        if self.mac_idle is not None:
+            unseen = max(unseen, self.mac_idle - GRANT_PIPE)
+        if start >= unseen and self._resend_possible(conn, unseen, cycle):
+            return None
+        return start
+
+    def _resend_possible(self, conn, grant_low, cycle):
+        """True if a retransmission of the connection may be granted from grant_low on."""
+        if conn.go_back or conn.fast is not None:
+            return True
+        if any(high >= grant_low for _, high in conn.withdrawn):
+            return True
+        previous, _, high = conn.previous_go_back
+        if previous and high >= grant_low:
+            return True
+        timer = conn.timer
+        return timer.running and not timer.probe and timer.expire_low is not None and timer.expire_low <= cycle
 
     def conn_ready_bounds(self, c, cycle):
         """(must be low, must be high) for o_conn_ready[c] in this cycle."""
@@ -1420,6 +1472,10 @@ class EngineModel:
             asked = 0
         m.retransmissions += 1
         m.resend_end = max(m.resend_end, end_cycle)
+        # Frames older than every acknowledged message still held can hold nothing back.
+        oldest = min((x.release_high for x in conn.buffer if x.end == ACKED), default=self.cycle)
+        conn.resend_frames = [frame for frame in conn.resend_frames if frame[1] >= oldest]
+        conn.resend_frames.append((max(self.grant_low, asked), end_cycle))
         self._check_header(conn, data, segment, m.seq, bytes(m.payload), abort, what)
         self._check_ack(conn, segment, max(conn.last_grant_low, asked), first_cycle, what)
         if not abort:
@@ -2023,7 +2079,11 @@ class EngineModel:
                 self.notify("fast_retransmit", (conn.index, head))
 
     def _trim_buffer(self, conn):
+        applied = self._ack_releases(conn, self.cycle)
         while conn.buffer and conn.buffer[0].release_cycle is not None and conn.buffer[0].release_cycle + 4 * SETTLE < self.cycle:
+            m = conn.buffer[0]
+            if m.end == ACKED and (applied[id(m)] is None or applied[id(m)] + RELEASE_LAG >= self.cycle):
+                break
             conn.buffer.pop(0)
 
     def _rx_data(self, conn, segment, visible):

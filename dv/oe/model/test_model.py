@@ -1438,6 +1438,52 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(held, [3, 2, 1, 0])
         self.assertClean(bench)
 
+    def test_release_waits_for_a_resend_of_another_message(self):
+        # One ACK covers twelve messages, applied from cycle V, so they would be released in cycles V + 8 to
+        # V + 19. The third duplicate ACK, applied from V + 12, asks for the thirteenth again, and its resend stalls
+        # on the MAC stream until cycle E. Releases wait while that frame is granted or on the stream, so the
+        # first four are surely back 16 cycles after their release and the other eight from E + 17 on, one a cycle.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        for k in range(13):
+            bench.sent(0, bytes([65 + k]) * 16)
+        visible = bench.ack(0, SND_START + 12 * 16) + 1
+        for _ in range(3):
+            duplicate = bench.ack(0, SND_START + 12 * 16) + 1
+        self.assertEqual(duplicate, visible + 12)
+        self.assertEqual(m.counters[Counter.FAST_RETRANSMITS], 1)
+        bench.engine_frame(0, bytes([77]) * 16, duplicate + 3, seq=SND_START + 12 * 16, stall=40)
+        end = bench.cycle - 1
+        bench.idle_until(end + 60)
+        held = [m._buffer_use(0, visible + 23 + k)[3] for k in range(6)]
+        self.assertEqual(held, [13, 12, 11, 10, 9, 9])
+        held = [m._buffer_use(0, end + 16 + k)[3] for k in (0, 1, 2, 8, 9)]
+        self.assertEqual(held, [9, 8, 7, 1, 1])
+        self.assertClean(bench)
+
+    def test_expiry_that_meets_an_ack_may_leave_no_go_back(self):
+        # The timer expires in cycle 513 and the ACK of A is seen from cycle 510, so the ACK may be applied first
+        # and the expiry then has no effect. The recover point may have stayed at SND_START, below snd_una, so
+        # the third duplicate ACK may start a fast retransmission of B.
+        bench = self.timed_bench()
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.sent(0, b"b" * 32)
+        bench.idle_until(506)
+        self.assertEqual(bench.ack(0, SND_START + 64), 509)
+        self.assertEqual(m.counter_range(Counter.TIMEOUTS), (0, 1))
+        self.assertTrue(conn.go_back_active)
+        for _ in range(3):
+            bench.ack(0, SND_START + 64)
+        self.assertEqual(m.counter_range(Counter.FAST_RETRANSMITS), (0, 1))
+        bench.engine_frame(0, b"b" * 32, bench.cycle + 3, seq=SND_START + 64)
+        bench.ack(0, SND_START + 96)
+        bench.idle_until(bench.cycle + 60)
+        self.assertEqual(m.counters[Counter.TX_RETRANSMIT_FRAMES], 1)
+        self.assertClean(bench)
+
     def test_drain_waits_for_its_pending_ack(self):
         # As in the drain test, but the ACK carries data, so the pending ACK is set until a pure ACK ends good.
         # The drain cannot end in cycle 769, and ends in the first tick after the pure ACK's clear is applied.
