@@ -41,14 +41,14 @@ FOCUS = {
 # draw with prg_oe_txframe from one pool and share its quota.
 OE_UNITS = {
     "prg_oe_txin": ["prg_oe_txin"],
-    "prg_oe_txbuf": ["prg_oe_txbuf"],
+    "prg_oe_txbuf": ["prg_oe_txbuf", "prg_oe_txbuf_walk"],
     "prg_oe_sched": ["prg_oe_sched"],
     "prg_oe_txframe": ["prg_oe_txframe", "prg_oe_txframe_csum", "prg_oe_txframe_host", "prg_oe_txframe_out"],
     "prg_oe_rxparse": ["prg_oe_rxparse"],
     "prg_oe_rxfifo": ["prg_oe_rxfifo"],
     "prg_oe_rxout": ["prg_oe_rxout"],
     "prg_oe_conn": ["prg_oe_conn"],
-    "prg_oe_csr": ["prg_oe_csr"],
+    "prg_oe_csr": ["prg_oe_csr", "prg_oe_csr_counters"],
 }
 OE_UNIT_TESTS = {
     "prg_oe_txbuf": "oe_unit.txbuf",
