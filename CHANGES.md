@@ -21,6 +21,25 @@ specification, tests and synthesis target. Its ID register reads 0x50524F01.
   allocation, the end of an unresolved frame and a pending-ACK set that meets
   a clear.
 - A testbench top that places the gate in front of the engine.
+- Retransmission: a timer per connection on its own tick with backoff,
+  retries and failure, go-back from snd_una to the recover point, fast
+  retransmission at the third duplicate ACK, resends read from the send buffer
+  with their first sequence numbers, and releases held while a resend of the
+  connection is in flight. Window probes when the head message does not fit.
+- RST, SYN and FIN handled as RFC 5961 describes, with challenge ACKs, and
+  receive error outcomes with counters for truncated and oversize frames.
+- Connection lifecycle: DRAIN, ABORT, peer reset, failure at the retry limit
+  and OPEN again with a new generation. Frames in flight at a close end with
+  the abort mark, held messages are discarded and counted by reason, and frame
+  ends and segments of a closed generation are marked stale and ignored.
+- Registers RETRANSMIT_TIMEOUT and RETRANSMIT_LIMITS, connection STATE fields,
+  TIMER and RECOVER, counters 28 to 43 and interrupt bits 4 to 7.
+- The send buffer's per-connection logic and the register block's counters
+  moved into prg_oe_txbuf_walk and prg_oe_csr_counters.
+- The Murphi models gained retransmission, close and reopen, and drain. Their
+  counterexamples set the release rule, the timer after a same-cycle frame
+  end, the close of a frame whose last beat is already offered and the end of
+  a drain with an ACK pending.
 
 ## 1.0.1
 

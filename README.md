@@ -105,7 +105,7 @@ idle engine than if it waited for the gate's output.
                                                   | prg_oe_rxout |
                                                   +--------------+---> host receive
 
- AXI4-Lite <-----> prg_oe_csr: connection setup, OPEN, timers, counters, interrupts
+ AXI4-Lite <-----> prg_oe_csr: connection setup and commands, timers, counters, interrupts
 ```
 
 ### Features
@@ -127,19 +127,28 @@ idle engine than if it waited for the gate's output.
   back-to-back frames of one connection carry the right numbers, rollback on
   abort, the pending-ACK clear only at a good end that carried the current
   rcv_nxt, ACK processing and the peer's scaled window.
+- Loss recovery: a retransmission timer per connection with backoff and a
+  retry limit, go-back of every sent message from snd_una to the recover
+  point, fast retransmission at the third duplicate ACK, and window probes
+  while the head message does not fit the peer's window. Resends are read from
+  the send buffer with their first sequence numbers and never carry a
+  cancelled or unpassed speculative message.
+- Connection lifecycle: OPEN, DRAIN and ABORT commands, peer reset by a RST at
+  rcv_nxt, failure at the retry limit, and reopening with a new generation, so
+  that nothing of a closed generation acts on the reopened connection. Every
+  accepted message ends acknowledged, cancelled or discarded, each counted.
 - Receive: header and checksum checks, FCS mark, four-tuple match against
   every connection at once, separate app and host FIFOs so a stalled host
   stream never blocks exchange traffic, in-order delivery with trimming of old
   bytes, and an immediate ACK for out-of-order, old and unacceptable segments.
-- Registers: connection setup and OPEN, VERDICT_LATENCY, counters of
-  messages, frames and drops by reason, interrupts, and live sequence fields.
-  C header in sw/prg_oe_regs.h.
+  RST, SYN and FIN follow RFC 5961, and truncated, oversize and damaged frames
+  have stated outcomes and counters.
+- Registers: connection setup and commands, VERDICT_LATENCY, retransmission
+  timeout and limits, 44 counters of messages, frames, recovery and drops by
+  reason, eight interrupt causes, and each connection's state, timer and live
+  sequence fields. C header in sw/prg_oe_regs.h.
 - Parameters CONNECTIONS (4 to 32) and SEND_BUFFER (2048 to 16384 bytes per
   connection), each a power of two. The default build is 8 and 4096.
-
-Loss recovery (fast retransmit, go-back on a timer, window probes), the
-connection lifecycle (drain, abort, peer reset, failure, reopen) and the
-receive error outcomes are not built yet, as the known issues below say.
 
 The interface specification is doc/oe_interface.rst. The design notes are in
 doc/oe_design.rst, the protocol model notes in doc/oe_model.rst, the test plan
@@ -293,20 +302,34 @@ default set (8 connections, 4,096 bytes) unless the row says otherwise.
 
 ### Order-entry TCP engine
 
-- Loss recovery, window probes, the connection lifecycle, RST, SYN and FIN
-  handling and the receive error outcomes are not built (the interface
-  specification's section "Not in this version"). A lost frame is not
-  recovered and a connection stays established until reset.
-  `oe.test_protocol.persist_probe` fails for that reason and is listed in
-  dv/known_issues.txt.
 - The engine has no coverage closure and no formal proofs yet, and it has
   not been placed or routed. Its synthesis figures have no wires, and hold is
-  not repaired at that step (+7.2 ps at the fast corner).
+  not repaired at that step.
 - prg_oe_conn and prg_oe_sched were written while the pipeline model was
-  still being finished. Two of the models' cases (the window taken from
-  every ACK that advances snd_una, and the end of an unresolved frame) were
-  folded into them after their first commit. The models cover one
-  connection, and abort and reopen are not modelled.
+  still being finished, and their retransmission and lifecycle logic while
+  the models were being extended to those rules. The models' cases (the
+  window taken from every ACK that advances snd_una, the end of an unresolved
+  frame, the release rule, the timer after a same-cycle frame end, the close
+  of a frame whose last beat is already offered and the end of a drain with
+  an ACK pending) were folded in after the first commits. The models cover
+  one connection, one close and one reopen, and leave out the retry limit,
+  backoff, FIN and probes in the pipeline model (see the protocol model
+  notes).
+- The scheduler holds a connection's new messages, probes and pure ACKs
+  while resends are owed, and it infers that from the connection's view
+  (retry count, duplicate ACKs, go-back bit and the last resend's end),
+  because the send buffer shows no resend for a few cycles after a walk
+  starts and after each take. An exact flag from the send buffer would
+  replace this. If the walk stops early, new messages of the connection wait
+  for the next ACK or expiry.
+- A close in the cycle in which a frame's last beat is first offered reaches
+  `o_mac_tx_tuser` through a short AND-OR from the close pulse, beside the
+  verdict table's multiplexer. Every earlier close arrives as a registered
+  flag.
+- The generation field is two bits. Frame ends and segments of a closed
+  generation are marked stale at the close itself, so a reopen cannot be
+  confused with them, but message end events carry no generation and rely on
+  the message in progress being dropped in the cycle after its close.
 - A connection fed a continuous stream of speculative messages that are
   cancelled after their grant never sends a pure ACK, because a new message
   always comes first. No bound covers this case.
