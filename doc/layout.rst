@@ -366,8 +366,8 @@ All eight units are routed and pass every sign-off check at both corners:
 the worst setup slack is +164.0 ps at the slow corner and +401.9 ps at the
 fast corner (prg_oot), the worst hold slack +20.0 ps (prg_ingress, slow) and
 +17.5 ps (prg_oot, fast), with no negative TNS, no router DRC violation and no
-unrouted net. Over the eight units there are 97,263 cells, 11,487 flops and 42
-macros on 72,227 um2 of core, at 91.6 mW (slow corner, default activity).
+unrouted net. Over the eight units there are 97,232 cells, 11,498 flops and 42
+macros on 72,187 um2 of core, at 91.7 mW (slow corner, default activity).
 
 The figures below are from ``make pnr-report`` on the finished layouts, timed
 with the extracted parasitics at both corners. Cells count every standard cell
@@ -449,20 +449,22 @@ after repair, hold buffers included, and leave out tap and filler cells.
      - 0
      - 1.170
    * - prg_csr
-     - +653.2 / +1003.5
-     - +55.9 / +34.7
-     - 18,065
+     - +646.2 / +1016.0
+     - +41.1 / +26.7
+     - 18,034
      - 0
-     - 5,529
+     - 5,489
      - 41.7%
      - 0
-     - 1.819
+     - 1.961
 
-prg_ledger, prg_ref and prg_oot were laid out again after the read select of
-the RAM wrappers and the limit-bank copy changed, and prg_check and prg_csr
-after the last change to their constraints and timing repair. prg_ingress,
-prg_rate and prg_egress come from earlier runs with the same RTL, constraint
-file and repair script. Their configuration differed from the final one only
+prg_csr was laid out again after its read address became a register captured
+at the AR handshake, and prg_ledger and prg_ref were laid out again beside it
+from the same tree. prg_oot and prg_check come from runs after the read select
+of the RAM wrappers, the limit-bank copy and the last change to their
+constraints and timing repair, and prg_ingress, prg_rate and prg_egress from
+earlier runs. Every unit's RTL, constraint file and repair script are the same
+as in the final tree. Their configuration differed from the final one only
 in prg_ledger's macro placement, which does not apply to them. The unit
 layouts took 38 to 91 minutes each on an 8-core machine shared by up to four
 layouts and a CI run, with a peak of 2.0 to 8.1 GB per stage (prg_ledger in
@@ -562,7 +564,7 @@ Gate-level test
 ~~~~~~~~~~~~~~~
 
 ``make gls`` passed on the routed netlists of all eight units of the results
-above: the reset check and the smoke test (7.1 us simulated, 62 s). In the
+above: the reset check and the smoke test (7.3 us simulated, 43 s). In the
 reset check the ready and valid outputs and 41 control nets between the units
 are known in every cycle after reset. Earlier runs with every unit synthesized, and with
 some units taken after global routing, passed as well.
@@ -587,9 +589,10 @@ exactly 12 ready cycles after its first beat, as it does without delays.
      - pass, 4.9 us simulated, 226 s
      - 13.3 min
 
-The reset check's time is mostly annotation. These are the runs on the final
-unit layouts. The runs described below were made on earlier layouts of
-prg_ledger, prg_ref, prg_oot, prg_check and prg_csr.
+The reset check's time is mostly annotation. These runs were made before
+prg_csr's read address became registered, on its earlier layout, and were not
+repeated on the final one. The runs described below were made on earlier
+layouts of prg_ledger, prg_ref, prg_oot, prg_check and prg_csr.
 
 Each run needs 2.0 GB. To check the annotation we compared one flop in
 prg_ingress (``_4277_``) at the slow corner: its clock arrives 150 ps after the
