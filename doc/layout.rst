@@ -581,18 +581,17 @@ exactly 12 ready cycles after its first beat, as it does without delays.
      - Smoke test
      - Wall time
    * - slow (WC)
-     - pass, 563 s
-     - pass, 4.9 us simulated, 191 s
-     - 12.6 min
+     - pass, 276 s
+     - pass, 5.1 us simulated, 125 s
+     - 8.1 min
    * - fast (BC)
-     - pass, 570 s
-     - pass, 4.9 us simulated, 226 s
-     - 13.3 min
+     - pass, 250 s
+     - pass, 5.1 us simulated, 135 s
+     - 7.8 min
 
-The reset check's time is mostly annotation. These runs were made before
-prg_csr's read address became registered, on its earlier layout, and were not
-repeated on the final one. The runs described below were made on earlier
-layouts of prg_ledger, prg_ref, prg_oot, prg_check and prg_csr.
+The reset check's time is mostly annotation. These are the runs on the final
+unit layouts. The runs described below were made on earlier layouts of
+prg_ledger, prg_ref, prg_oot, prg_check and prg_csr.
 
 Each run needs 2.0 GB. To check the annotation we compared one flop in
 prg_ingress (``_4277_``) at the slow corner: its clock arrives 150 ps after the
