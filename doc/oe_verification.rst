@@ -747,11 +747,10 @@ the fixed ones.
 Results
 -------
 
-We ran ``python3 dv/oe/run.py --sets default --jobs 2``, with ``--rtl``
-naming a copy of the RTL as it stood before retransmission, probes and the
-connection lifecycle were added. It ended ``29 passed, 0 failed`` (the model
-self-tests and 28 tests) in 107 s. The figures below come from that run and
-have not been measured again on the current RTL.
+We ran ``python3 dv/oe/run.py --jobs 3`` on every set with the final RTL and
+model. It ended with 243 passed, 0 failed and no known issue: 73 on small, 79
+on default, 32 on large, 19 on deep, 39 on wide, and the model self-tests (91
+cases) as one run. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -769,7 +768,7 @@ have not been measured again on the current RTL.
      - 0
      - 0
    * - connection and host frame waits
-     - 998, 118
+     - 1,018, 118
      - 350, 73 cycles
    * - message input stalls
      - 0
@@ -781,49 +780,56 @@ have not been measured again on the current RTL.
      - 4
      - 4 cycles
    * - E2 acknowledgement delay
-     - 1,060
+     - 1,080
      - 34 cycles
 
-The random tests of the same run gave these counts:
+The random tests of test_traffic gave these counts on default:
 
 .. list-table::
    :header-rows: 1
 
    * - Counter
      - mixed_traffic
-     - window_changes
+     - mixed_traffic_window_changes
      - stress
    * - VERDICT_PASS, VERDICT_CANCEL
      - 495, 274
      - 285, 129
-     - 308, 316
-   * - LATE_VERDICT
-     - 33
-     - 16
-     - 308
-   * - TX_MESSAGE_FRAMES, of which aborted
-     - 1346, 120
+     - 312, 319
+   * - LATE_VERDICT, LATE_PASS, LATE_CANCEL
+     - 41, 25, 16
+     - 17, 12, 5
+     - 313, 163, 150
+   * - TX_MESSAGE_FRAMES, TX_ABORTED_FRAMES
+     - 1,356, 130
      - 720, 49
-     - 713, 329
+     - 708, 327
    * - TX_ACK_FRAMES
-     - 240
-     - 82
-     - 194
+     - 205
+     - 88
+     - 179
    * - RX_DELIVERED, RX_TRIMMED
-     - 184, 12
-     - 74, 6
-     - 70, 8
+     - 169, 16
+     - 88, 7
+     - 56, 4
    * - RX_OUT_OF_ORDER, RX_OLD
-     - 14, 43
-     - 6, 16
-     - 4, 156
+     - 22, 36
+     - 3, 13
+     - 4, 140
    * - RX_BAD_CHECKSUM, RX_BAD_FCS
      - 8, 7
-     - 4, 6
-     - 0, 1
+     - 3, 4
+     - 1, 6
 
-The stress test held the message input with a full verdict queue in 27,110
-cycles. The other four sets and the unit benches were not part of that run.
+Over all sets, the 33 runs of test_impair applied 1,759 impairments (among
+them 158 lost, 179 duplicated, 156 reordered, 333 delayed and 151 corrupted
+engine frames, 347 dropped engine ACKs, 62 closed windows and 19 peer
+resets). The engine answered with 2,968 retransmission frames, 365 fast
+retransmissions, 293 timeouts and 95 window probes, and every run ended with
+the peer's and the app's streams and every counter equal to the model's.
+Over every test that prints its counters, 2,085 frames were aborted for a
+late verdict, 1,105 of their messages were sent again after a pass and 980
+discarded after a cancel.
 
 What is not covered yet
 -----------------------
@@ -834,8 +840,8 @@ What is not covered yet
 - Formal. No property of the engine is proved.
 - Layout. This plan has no layout result of the engine's current RTL.
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
-  mutants`` runs them beside the gate's. No mutant result of the current RTL
-  is part of this plan.
+  mutants`` runs them beside the gate's. Their results on the current RTL are
+  in the README.
 - The four counterexamples of the retransmission and lifecycle runs are
   tested in the unit benches only, with no top-level test yet (see Protocol
   models).
