@@ -1122,6 +1122,17 @@ def describe(item):
     return str(item)
 
 
+class StallWindow:
+    """MAC ready for Env: low for `cycles` cycles from cycle `start`, high otherwise and while `start` is None."""
+
+    def __init__(self):
+        self.start = None
+        self.cycles = 0
+
+    def __call__(self, cycle):
+        return self.start is None or not self.start <= cycle < self.start + self.cycles
+
+
 def random_pauses(rng, probability):
     while True:
         yield rng.random() < probability

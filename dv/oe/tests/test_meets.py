@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from model.engine import GRANT_LEAD
 from model.packets import BEAT_BYTES, HEADER_BYTES, MASK32, beats, seq_diff
 from model.registers import ConnReg, Counter, Opcode, Reg, Resp, command, conn_address
-from tb.env import Env, budget_ns
+from tb.env import Env, StallWindow, budget_ns
 from test_review import answer_bound, idle_with_work
 
 BUDGET_CYCLES = 200000
@@ -205,12 +205,8 @@ async def grant_meets_accepted_segment(dut):
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def verdict_meets_last_beat(dut):
     """A verdict transferred in the cycle its frame's last beat is first valid is late, with and without a stall."""
-    stall = {"from": None, "cycles": 0}
-
-    def mac_ready(cycle):
-        return stall["from"] is None or not stall["from"] <= cycle < stall["from"] + stall["cycles"]
-
-    env = Env(dut, seed=63, mac_ready=mac_ready)
+    stall = StallWindow()
+    env = Env(dut, seed=63, mac_ready=stall)
     await env.start(connections=1)
     env.start_peer()
     model = env.model
@@ -231,10 +227,10 @@ async def verdict_meets_last_beat(dut):
                         env.send_message(0, env.random_payload(length), spec=True)
                         await env.wait_for(lambda: len(model.spec_first_cycles) > count)
                         first = model.spec_first_cycles[-1]
-                        stall["from"] = first + last_beat if stall_cycles else None
-                        stall["cycles"] = stall_cycles
+                        stall.start = first + last_beat if stall_cycles else None
+                        stall.cycles = stall_cycles
                         await env.quiesce()
-                        stall["from"] = None
+                        stall.start = None
                         m = model.spec_entries[-1]
                         frames = [f for f in env.frame_log[frames_before:] if f[3] == "message"]
                         name = f"latency {latency}, length {length}, {'pass' if passed else 'cancel'} in cycle {delay}, stall {stall_cycles}"

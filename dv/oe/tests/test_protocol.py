@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from model.engine import GRANT_LEAD
 from model.packets import MASK32, beats, seq_diff
 from model.registers import VERDICTS, Counter
-from tb.env import Env, budget_ns
+from tb.env import Env, StallWindow, budget_ns
 from test_meets import HELD, SegmentLog, advertise, message_frames, peer_ack, receive_at, release, send_messages_at
 from test_review import answer_bound
 
@@ -103,12 +103,8 @@ async def reordered_window_only_acks(dut):
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def fast_retransmission_withdrawn(dut):
     """Three duplicate ACKs while C's frame stalls unresolved, then the ACK covering B: no frame at snd_una."""
-    stall = {"from": None, "cycles": 0}
-
-    def mac_ready(cycle):
-        return stall["from"] is None or not stall["from"] <= cycle < stall["from"] + stall["cycles"]
-
-    env = Env(dut, seed=83, mac_ready=mac_ready)
+    stall = StallWindow()
+    env = Env(dut, seed=83, mac_ready=stall)
     await env.start(connections=1, verdict_latency=12)
     env.start_peer()
     peer = env.peer
@@ -126,15 +122,15 @@ async def fast_retransmission_withdrawn(dut):
     # can be granted while the duplicate ACKs and then the ACK covering B arrive.
     env.verdicts.policy = lambda index: (True, 12)
     first = env.cycle + 10
-    stall["from"] = first + 4
-    stall["cycles"] = 200
+    stall.start = first + 4
+    stall.cycles = 200
     c = await send_one(env, 64, spec=True)
     assert c.first_cycle == first
     for _ in range(3):
         await receive_at(env, advertise(peer, p0, p0.snd_nxt, b"", iss, p0.window), env.cycle + 2)
     assert counters[Counter.FAST_RETRANSMITS] == 1 and conn.fast is b
     await receive_at(env, advertise(peer, p0, p0.snd_nxt, b"", (iss + 64) & MASK32, p0.window), env.cycle + 2)
-    assert env.cycle < stall["from"] + stall["cycles"] - 10, "the stall ended before the ACK covering B"
+    assert env.cycle < stall.start + stall.cycles - 10, "the stall ended before the ACK covering B"
     await env.wait_for(lambda: counters[Counter.TX_MESSAGE_FRAMES] >= 2)
     await release(env)
     frames = [f[3:6] for f in env.frame_log[since:]]
