@@ -681,19 +681,21 @@ Figures
    * - Figure
      - Value
    * - Cells after synthesis
-     - 98,987 (27,724 um2)
+     - 137,141 (32,427 um2)
    * - Flops
-     - 13,561
+     - 17,473
    * - Macros
      - 52 fakeregfile_128x64
    * - Setup WNS, slow corner
-     - +463.8 ps (``o_mac_tx_tuser``)
+     - +446.4 ps (``o_mac_tx_tuser``)
    * - Hold WNS, fast corner
      - +7.2 ps (write data of the host transmit buffer from
        ``i_host_tx_tdata``)
 
-The pre-placement repair adds 12,663 buffers, which the cell count leaves
-out. Every array of more than 4,096 bits is a macro:
+The pre-placement repair adds 16,447 buffers, which the cell count leaves
+out. Retransmission, the timers and the lifecycle added about 38,000 cells and
+3,900 flops to the earlier main path, most of them in the per-connection walk
+and head logic of the send buffer and the timers of the connection table. Every array of more than 4,096 bits is a macro:
 
 .. list-table::
    :header-rows: 1
@@ -737,42 +739,43 @@ against its own 1,000 ps.
      - Slack (ps)
      - Worst path
    * - checksum fold into beat 3
-     - +1,870.4
+     - +1,822.5
      - header sum of checksum stage C through the end-around add into the
        frame slot's TCP checksum
    * - four-tuple match
-     - +1,942.4
-     - parse beat counter to the source address hits of the IP beat
+     - +1,975.7
+     - connection state through the match into the store decision of the
+       class
    * - abort-mark multiplexer
-     - +463.8
+     - +446.4
      - verdict table entry through the select to ``o_mac_tx_tuser``
    * - grant capture
-     - +1,681.6
+     - +1,644.8
      - payload sum of the message end event into a frame slot
    * - window check and arbitration
-     - +1,353.1
-     - snd_una through the window room into the scheduler's room register
+     - +1,371.5
+     - connection state into the scheduler's grant register
    * - message input to send-buffer push
-     - +471.9
+     - +549.4
      - ``i_msg_tuser`` through the first-beat checks into a head register
    * - input ports to registers
-     - +471.9
+     - +549.4
      - the push into a head register, as above
    * - registers to outputs
-     - +463.8
+     - +446.4
      - the abort mark, as above
    * - into RAM macros
-     - +697.9
+     - +883.6
      - ``i_msg_tuser`` to the write enable of the length RAM
    * - out of RAM macros
-     - +1,734.6
-     - descriptor RAM read into a head's due flag
+     - +1,499.9
+     - descriptor RAM read into a retransmission walk's end register
    * - reset
-     - +650.5
+     - +509.2
      - ``i_rst_n`` to ``o_csr_bvalid``
    * - register to register
-     - +1,341.4
-     - into SND.WL1 of the connection table
+     - +1,299.7
+     - a connection command into SND.WL1 of the connection table
 
 The first run of ``make synth-oe`` had +113.4 ps from ``i_msg_tuser`` into
 the running payload sum of prg_oe_txin, and 10 endpoints of the sum under
@@ -784,7 +787,7 @@ descriptor write, the head register, the grant and the frame slot). The end
 event still follows the last beat by one cycle, so no port sees a change.
 The next run gave the sum +449.6 ps, and in the run above it is no longer
 the worst path of its class. The grant capture class, whose worst path
-starts at the end register, keeps +1,681.6 ps.
+starts at the end register, keeps +1,644.8 ps.
 
 These figures have no wires and no clock tree, and hold is not repaired at
 this step. Apart from the abort mark, the tightest paths start at
