@@ -693,9 +693,9 @@ Figures
        ``i_host_tx_tdata``)
 
 The pre-placement repair adds 16,447 buffers, which the cell count leaves
-out. Retransmission, the timers and the lifecycle added about 38,000 cells and
-3,900 flops to the earlier main path, most of them in the per-connection walk
-and head logic of the send buffer and the timers of the connection table. Every array of more than 4,096 bits is a macro:
+out. Before retransmission, the timers and the lifecycle were added, the
+engine had 98,987 cells and 13,561 flops. We did not break the growth down by
+unit. Every array of more than 4,096 bits is a macro:
 
 .. list-table::
    :header-rows: 1
