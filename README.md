@@ -249,11 +249,13 @@ default set (8 connections, 4,096 bytes) unless the row says otherwise.
 | Frame's last beat in to the segment's first payload beat out | at most 4 cycles | 4 cycles | `make test` |
 | Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
-| Protocol models | no error, each run under five minutes | 4 runs, 1.4 to 4.1 million states each, no error, 49 to 167 s each | `make model` |
+| Protocol models | no error, each run under five minutes | 9 runs, 0.25 to 4.5 million states each, no error, 15 to 183 s each (each run with the commands of `make model`, one at a time; the target was not run as a whole) | `make model` |
+| Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
+| Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
 | Unit and top-level tests, five parameter sets | all pass | 213 passed, 0 failed, 2 known issues: 68 unit runs (dv/oe_unit), 141 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); `oe.test_protocol.persist_probe` fails on the small and default sets, listed as known | `make test` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches); `make mutants` on both blocks gave 89 passed, 0 failed in 2,346 s with two jobs | `make mutants` |
-| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +463.8 ps after synthesis (on `o_mac_tx_tuser`), hold +7.2 ps before repair, TNS 0, no wires | `make synth-oe` |
-| Cells and macros, default build | - | 98,987 cells, 13,561 flops, 52 fakeregfile_128x64 | `make synth-oe` |
+| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
+| Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
 ## Known issues
 
