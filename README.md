@@ -236,8 +236,9 @@ figures of every unit in full.
 
 ### Order-entry TCP engine
 
-The test figures come from the engine's tests in the `.ci/run` above, on the
-default set (8 connections, 4,096 bytes) unless the row says otherwise.
+The test figures come from `make test-oe-unit test-adapter` and the engine's
+top-level runner on all five sets, run on this tree, on the default set (8
+connections, 4,096 bytes) unless the row says otherwise.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -252,7 +253,7 @@ default set (8 connections, 4,096 bytes) unless the row says otherwise.
 | Protocol models | no error, each run under five minutes | 9 runs, 0.25 to 4.5 million states each, no error, 15 to 183 s each (each run with the commands of `make model`, one at a time; the target was not run as a whole) | `make model` |
 | Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
 | Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
-| Unit and top-level tests, five parameter sets | all pass | 213 passed, 0 failed, 2 known issues: 68 unit runs (dv/oe_unit), 141 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); `oe.test_protocol.persist_probe` fails on the small and default sets, listed as known | `make test` |
+| Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches); `make mutants` on both blocks gave 89 passed, 0 failed in 2,346 s with two jobs | `make mutants` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
