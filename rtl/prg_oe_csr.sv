@@ -35,11 +35,13 @@ module prg_oe_csr
     output logic            [           7:0] o_verdict_latency,
     // CONNECTIONS
     output conn_setup_t                      o_conn_setup     [CONNECTIONS],
-    output logic                             o_open_valid,
-    output open_t                            o_open,
+    output logic                             o_command_valid,
+    output conn_command_t                    o_command,
+    output timer_config_t                    o_timer_config,
     input  conn_view_t                       i_conn_view      [CONNECTIONS],
     // COUNTED EVENTS
     input  txin_events_t                     i_txin_events,
+    input  txbuf_events_t                    i_txbuf_events,
     input  sched_events_t                    i_sched_events,
     input  txframe_events_t                  i_txframe_events,
     input  rxparse_events_t                  i_rxparse_events,
@@ -53,7 +55,7 @@ module prg_oe_csr
   localparam int unsigned CONN_INDEX_W = $clog2(CONNECTIONS);
   localparam int unsigned CONN_FIELD_W = CONN_STRIDE_W - WORD_BYTES_W;
   localparam int unsigned CONN_WORDS = 2 ** CONN_FIELD_W;
-  localparam int unsigned CONN_MAPPED_WORDS = int'(CONN_REG_SND_WND) + 1;
+  localparam int unsigned CONN_MAPPED_WORDS = int'(CONN_REG_RECOVER) + 1;
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned CONFIG_FIELD_W = 8;
   localparam int unsigned OPCODE_W = 4;
@@ -83,15 +85,6 @@ module prg_oe_csr
   } ip_config_t;
 
   typedef struct packed {
-    logic [22:0]             reserved_high;
-    logic                    pending_ack;
-    logic [1:0]              reserved_mid;
-    logic [GENERATION_W-1:0] generation;
-    logic                    reserved_low;
-    conn_state_e             state;
-  } state_word_t;
-
-  typedef struct packed {
     logic [15:0] local_port;
     logic [15:0] remote_port;
   } ports_word_t;
@@ -117,9 +110,11 @@ module prg_oe_csr
     logic local_ip;
     logic ip_config;
     logic verdict_latency;
+    logic retransmit_timeout;
+    logic retransmit_limits;
     logic irq_status;
     logic irq_enable;
-    logic open;
+    logic command;
     logic counter_clear;
     logic conn_setup;
   } write_select_t;
@@ -194,6 +189,36 @@ module prg_oe_csr
     return start;
   endfunction
 
+  // Live fields of a connection from the connection table. The probe request is the
+  // scheduler's, and software sees the condition behind it instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic conn_words_t view_to_words(input conn_words_t setup_words,
+                                                input conn_view_t view);
+    /* verilator lint_on UNUSEDSIGNAL */
+    conn_words_t words;
+    words = setup_words;
+    words[CONN_REG_STATE] = '0;
+    words[CONN_REG_STATE][$bits(conn_state_e)-1:0] = view.state;
+    words[CONN_REG_STATE][STATE_GENERATION_LSB+:GENERATION_W] = view.generation;
+    words[CONN_REG_STATE][STATE_PENDING_BIT] = view.pending_ack;
+    words[CONN_REG_STATE][STATE_FIN_BIT] = view.fin_received;
+    words[CONN_REG_STATE][STATE_GO_BACK_BIT] = view.go_back;
+    words[CONN_REG_STATE][STATE_PROBE_BIT] = view.probe_wanted;
+    words[CONN_REG_STATE][STATE_DUP_COUNT_LSB+:DUP_COUNT_W] = view.dup_count;
+    words[CONN_REG_STATE][STATE_RETRIES_LSB+:RETRY_W] = view.retries;
+    words[CONN_REG_STATE][STATE_BACKOFF_LSB+:BACKOFF_W] = view.backoff;
+    words[CONN_REG_SND_UNA] = view.snd_una;
+    words[CONN_REG_SND_NXT] = view.snd_nxt;
+    words[CONN_REG_SND_GNT] = view.snd_gnt;
+    words[CONN_REG_RCV_NXT] = view.rcv_nxt;
+    words[CONN_REG_SND_WND] = view.snd_wnd;
+    words[CONN_REG_TIMER] = '0;
+    words[CONN_REG_TIMER][TIMER_W-1:0] = view.timer_ticks;
+    words[CONN_REG_TIMER][TIMER_RUNNING_BIT] = view.timer_running;
+    words[CONN_REG_RECOVER] = view.recover;
+    return words;
+  endfunction
+
   // WRITE CHANNEL
   logic aw_valid_r;
   logic [CSR_ADDR_W-1:0] aw_addr_r;
@@ -214,11 +239,17 @@ module prg_oe_csr
   assign perform = aw_valid_r && w_valid_r && !bvalid_r;
 
   // CONNECTION STATE SEEN BY WRITES
-  logic [CONNECTIONS-1:0] opening_r;
-  logic [CONNECTIONS-1:0] conn_closed;
+  // A connection with a command whose effect the view does not show yet takes no other
+  // command and no setup write, whatever the latency of the connection table.
+  logic [CONNECTIONS-1:0] command_pending_r;
+  logic [CONNECTIONS-1:0] conn_established;
+  logic [CONNECTIONS-1:0] conn_live;
+  logic [CONNECTIONS-1:0] conn_idle;  // not live, no command pending
 
-  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_closed
-    assign conn_closed[conn] = i_conn_view[conn].state == CONN_CLOSED && !opening_r[conn];
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_state
+    assign conn_established[conn] = i_conn_view[conn].state == CONN_ESTABLISHED;
+    assign conn_live[conn] = conn_established[conn] || i_conn_view[conn].state == CONN_DRAINING;
+    assign conn_idle[conn] = !conn_live[conn] && !command_pending_r[conn];
   end
 
   // WRITE DECODE
@@ -229,20 +260,44 @@ module prg_oe_csr
   logic [CONN_W-1:0] write_conn;
   logic [CONN_FIELD_W-1:0] write_field;
   logic write_conn_valid;
-  logic write_conn_closed;
+  logic write_conn_idle;
   logic [OPCODE_W-1:0] command_opcode;
   logic [CONN_W-1:0] command_conn;
+  logic [CONN_INDEX_W-1:0] command_index;
   logic command_conn_valid;
-  logic command_conn_closed;
+  logic command_allowed;
+  conn_command_e command_kind;
 
   assign write_conn = aw_addr_r[CONN_STRIDE_W+:CONN_W];
   assign write_field = aw_addr_r[WORD_BYTES_W+:CONN_FIELD_W];
   assign write_conn_valid = aw_addr_r >= REG_CONN_BASE && 32'(write_conn) < CONNECTIONS;
-  assign write_conn_closed = conn_closed[write_conn[CONN_INDEX_W-1:0]];
+  assign write_conn_idle = conn_idle[write_conn[CONN_INDEX_W-1:0]];
   assign command_opcode = w_data_r[OPCODE_W-1:0];
   assign command_conn = w_data_r[COMMAND_CONN_LSB+:CONN_W];
+  assign command_index = command_conn[CONN_INDEX_W-1:0];
   assign command_conn_valid = 32'(command_conn) < CONNECTIONS;
-  assign command_conn_closed = conn_closed[command_conn[CONN_INDEX_W-1:0]];
+
+  // Connection commands and the state each needs
+  always_comb begin
+    command_kind = CONN_COMMAND_OPEN;
+    command_allowed = 1'b0;
+    unique case (command_opcode)
+      COMMAND_OPEN: begin
+        command_allowed = conn_idle[command_index];
+      end
+      COMMAND_DRAIN: begin
+        command_kind = CONN_COMMAND_DRAIN;
+        command_allowed = conn_established[command_index] && !command_pending_r[command_index];
+      end
+      COMMAND_ABORT: begin
+        command_kind = CONN_COMMAND_ABORT;
+        command_allowed = conn_live[command_index] && !command_pending_r[command_index];
+      end
+      default: begin
+      end
+    endcase
+    command_allowed &= command_conn_valid;
+  end
 
   always_comb begin
     write_select  = '0;
@@ -254,13 +309,14 @@ module prg_oe_csr
       REG_LOCAL_IP: write_select.local_ip = 1'b1;
       REG_IP_CONFIG: write_select.ip_config = 1'b1;
       REG_VERDICT_LATENCY: write_select.verdict_latency = 1'b1;
+      REG_RETRANSMIT_TIMEOUT: write_select.retransmit_timeout = 1'b1;
+      REG_RETRANSMIT_LIMITS: write_select.retransmit_limits = 1'b1;
       REG_IRQ_STATUS: write_select.irq_status = 1'b1;
       REG_IRQ_ENABLE: write_select.irq_enable = 1'b1;
       REG_COMMAND: begin
-        write_select.open = command_opcode == COMMAND_OPEN;
+        write_select.command = command_allowed;
         write_select.counter_clear = command_opcode == COMMAND_COUNTER_CLEAR;
-        write_refused = !w_strobe_full_r || !(write_select.counter_clear
-            || (write_select.open && command_conn_valid && command_conn_closed));
+        write_refused = !w_strobe_full_r || !(write_select.counter_clear || command_allowed);
       end
       // Writes to read-only registers are answered and have no effect.
       REG_ID, REG_CONFIG, REG_TIME: begin
@@ -269,7 +325,7 @@ module prg_oe_csr
         if (write_conn_valid) begin
           write_select.conn_setup = setup_field(write_field);
           write_mapped = 32'(write_field) < CONN_MAPPED_WORDS;
-          write_refused = write_select.conn_setup && !write_conn_closed;
+          write_refused = write_select.conn_setup && !write_conn_idle;
         end else begin
           write_mapped = in_block(aw_addr_r, REG_COUNTER_BASE, COUNTERS);
         end
@@ -328,9 +384,11 @@ module prg_oe_csr
   logic [31:0] local_ip_r;
   ip_config_t ip_config_r;
   logic [7:0] verdict_latency_r;
+  logic [TIMER_W-1:0] retransmit_timeout_r;
+  logic [BACKOFF_W-1:0] backoff_limit_r;
+  logic [RETRY_W-1:0] retry_limit_r;
   logic [IRQ_BITS-1:0] irq_status_r;
   logic [IRQ_BITS-1:0] irq_enable_r;
-  logic irq_r;
   word_t local_mac_low_written;
   word_t local_ip_written;
   // Waived because only the field bits of these merged words are stored.
@@ -338,11 +396,19 @@ module prg_oe_csr
   word_t local_mac_high_written;
   ip_config_t ip_config_written;
   word_t verdict_latency_written;
+  word_t timeout_written;
+  word_t limits_written;
   word_t irq_enable_written;
   word_t irq_clear_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IRQ_BITS-1:0] irq_event;
   logic [IRQ_BITS-1:0] irq_clear;
+  word_t limits_word;
+
+  always_comb begin
+    limits_word = '0;
+    limits_word[LIMITS_BACKOFF_LSB+:BACKOFF_W] = backoff_limit_r;
+    limits_word[LIMITS_RETRY_LSB+:RETRY_W] = retry_limit_r;
+  end
 
   always_comb begin
     local_mac_high_written  = merge_bytes(CSR_DATA_W'(local_mac_r[47:32]), w_data_r, w_strobe_r);
@@ -350,17 +416,22 @@ module prg_oe_csr
     local_ip_written        = merge_bytes(local_ip_r, w_data_r, w_strobe_r);
     ip_config_written       = merge_bytes(ip_config_r, w_data_r, w_strobe_r);
     verdict_latency_written = merge_bytes(CSR_DATA_W'(verdict_latency_r), w_data_r, w_strobe_r);
+    timeout_written         = merge_bytes(CSR_DATA_W'(retransmit_timeout_r), w_data_r, w_strobe_r);
+    limits_written          = merge_bytes(limits_word, w_data_r, w_strobe_r);
     irq_enable_written      = merge_bytes(CSR_DATA_W'(irq_enable_r), w_data_r, w_strobe_r);
     irq_clear_written       = merge_bytes('0, w_data_r, w_strobe_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      local_mac_r       <= '0;
-      local_ip_r        <= '0;
-      ip_config_r       <= '{reserved: '0, tos: '0, ttl: TTL_RESET};
-      verdict_latency_r <= VERDICT_LATENCY_RESET;
-      irq_enable_r      <= '0;
+      local_mac_r          <= '0;
+      local_ip_r           <= '0;
+      ip_config_r          <= '{reserved: '0, tos: '0, ttl: TTL_RESET};
+      verdict_latency_r    <= VERDICT_LATENCY_RESET;
+      retransmit_timeout_r <= RETRANSMIT_TIMEOUT_RESET;
+      backoff_limit_r      <= BACKOFF_LIMIT_RESET;
+      retry_limit_r        <= RETRY_LIMIT_RESET;
+      irq_enable_r         <= '0;
     end else if (write_enable) begin
       if (write_select.local_mac_high) begin
         local_mac_r[47:32] <= local_mac_high_written[15:0];
@@ -378,17 +449,31 @@ module prg_oe_csr
       if (write_select.verdict_latency) begin
         verdict_latency_r <= verdict_latency_written[7:0];
       end
+      if (write_select.retransmit_timeout) begin
+        retransmit_timeout_r <= timeout_written[TIMER_W-1:0];
+      end
+      if (write_select.retransmit_limits) begin
+        backoff_limit_r <= limits_written[LIMITS_BACKOFF_LSB+:BACKOFF_W];
+        retry_limit_r   <= limits_written[LIMITS_RETRY_LSB+:RETRY_W];
+      end
       if (write_select.irq_enable) begin
         irq_enable_r <= irq_enable_written[IRQ_BITS-1:0];
       end
     end
   end
 
-  assign o_local_mac       = local_mac_r;
-  assign o_local_ip        = local_ip_r;
-  assign o_ip_ttl          = ip_config_r.ttl;
-  assign o_ip_tos          = ip_config_r.tos;
+  assign o_local_mac = local_mac_r;
+  assign o_local_ip = local_ip_r;
+  assign o_ip_ttl = ip_config_r.ttl;
+  assign o_ip_tos = ip_config_r.tos;
   assign o_verdict_latency = verdict_latency_r;
+
+  // Timer settings go out as written, a zero timeout included
+  assign o_timer_config = '{
+          timeout: retransmit_timeout_r,
+          backoff_limit: backoff_limit_r,
+          retry_limit: retry_limit_r
+      };
 
   // TIME BASE
   always_ff @(posedge i_clk) begin
@@ -400,32 +485,6 @@ module prg_oe_csr
   end
 
   assign o_time = time_r;
-
-  // INTERRUPTS
-  always_comb begin
-    irq_event = '0;
-    irq_event[IRQ_MSG_DROP]     = i_txin_events.drop_length || i_txin_events.drop_connection
-        || i_txin_events.drop_room || i_txin_events.drop_gap || i_txin_events.drop_short
-        || i_txin_events.drop_long;
-    irq_event[IRQ_LATE_VERDICT] = i_sched_events.late_verdict;
-    irq_event[IRQ_RX_DROP] = i_rxparse_events.drop_app_room || i_rxparse_events.drop_host_room;
-    irq_event[IRQ_RX_ERROR] = i_rxparse_events.bad_checksum || i_rxparse_events.bad_fcs;
-  end
-
-  assign irq_clear = write_enable && write_select.irq_status ? irq_clear_written[IRQ_BITS-1:0] : '0;
-
-  // An event in the cycle of a clearing write sets its bit again.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_r        <= 1'b0;
-    end else begin
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_event;
-      irq_r        <= |(irq_status_r & irq_enable_r);
-    end
-  end
-
-  assign o_irq = irq_r;
 
   // CONNECTION SETUP
   conn_setup_t setup_r[CONNECTIONS];
@@ -463,97 +522,102 @@ module prg_oe_csr
 
   assign o_conn_setup = setup_r;
 
-  // OPEN COMMAND
-  // A connection counts as open from its OPEN until the view shows it, so a second OPEN
-  // and setup writes are refused whatever the latency of the connection table.
-  logic open_valid_r;
-  open_t open_r;
-  logic open_enable;
-  conn_start_t open_start;
+  // CONNECTION COMMANDS
+  // The command goes out in the BVALID cycle. The state that allowed it is checked again
+  // there, because a connection can close by itself in between, and a DRAIN or ABORT of a
+  // connection that is no longer live must not reach the connection table.
+  logic command_valid_r;
+  conn_command_t command_r;
+  logic [CONNECTIONS-1:0] command_select_r;
+  logic command_enable;
+  logic [CONNECTIONS-1:0] command_still_allowed;
+  conn_command_e pending_kind_r[CONNECTIONS];
+  logic [CONNECTIONS-1:0] command_done;  // the view shows the pending command's effect
+  conn_start_t command_start;
 
-  assign open_enable = write_enable && write_select.open;
-  assign open_start  = start_r[command_conn[CONN_INDEX_W-1:0]];
+  assign command_enable = write_enable && write_select.command;
+  assign command_start  = start_r[command_index];
+
+  for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_command
+    always_comb begin
+      unique case (command_r.kind)
+        CONN_COMMAND_OPEN: command_still_allowed[conn] = !conn_live[conn];
+        CONN_COMMAND_DRAIN: command_still_allowed[conn] = conn_established[conn];
+        default: command_still_allowed[conn] = conn_live[conn];
+      endcase
+      unique case (pending_kind_r[conn])
+        CONN_COMMAND_OPEN: command_done[conn] = conn_live[conn];
+        CONN_COMMAND_DRAIN: command_done[conn] = !conn_established[conn];
+        default: command_done[conn] = !conn_live[conn];
+      endcase
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_kind_r[conn] <= CONN_COMMAND_OPEN;
+      end else if (command_enable && command_conn == CONN_W'(conn)) begin
+        pending_kind_r[conn] <= command_kind;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_valid_r <= 1'b0;
-      open_r       <= '0;
-      opening_r    <= '0;
+      command_valid_r   <= 1'b0;
+      command_r         <= '0;
+      command_select_r  <= '0;
+      command_pending_r <= '0;
     end else begin
-      open_valid_r <= open_enable;
-      if (open_enable) begin
-        open_r.conn <= command_conn;
-        open_r.snd_nxt <= open_start.snd_start;
-        open_r.rcv_nxt <= open_start.rcv_start;
-        open_r.snd_window <= open_start.snd_window;
-        open_r.snd_scale <= open_start.snd_scale;
+      command_valid_r <= command_enable;
+      if (command_enable) begin
+        command_r.kind <= command_kind;
+        command_r.conn <= command_conn;
+        command_r.snd_nxt <= command_start.snd_start;
+        command_r.rcv_nxt <= command_start.rcv_start;
+        command_r.snd_window <= command_start.snd_window;
+        command_r.snd_scale <= command_start.snd_scale;
+        for (int conn = 0; conn < CONNECTIONS; conn++) begin
+          command_select_r[conn] <= command_conn == CONN_W'(conn);
+        end
       end
 
       for (int conn = 0; conn < CONNECTIONS; conn++) begin
-        if (open_enable && command_conn == CONN_W'(conn)) begin
-          opening_r[conn] <= 1'b1;
-        end else if (i_conn_view[conn].state != CONN_CLOSED) begin
-          opening_r[conn] <= 1'b0;
+        if (command_enable && command_conn == CONN_W'(conn)) begin
+          command_pending_r[conn] <= 1'b1;
+        end else if (command_done[conn]) begin
+          command_pending_r[conn] <= 1'b0;
         end
       end
     end
   end
 
-  assign o_open_valid = i_rst_n && open_valid_r;
-  assign o_open       = open_r;
+  assign o_command_valid = i_rst_n && command_valid_r
+      && |(command_select_r & command_still_allowed);
+  assign o_command = command_r;
 
-  // EVENT COUNTERS
+  // COUNTERS AND INTERRUPTS
   word_t counter_r[COUNTERS];
-  logic [COUNTERS-1:0] counter_event;
   logic counter_clear;
 
-  always_comb begin
-    counter_event                                = '0;
-    counter_event[int'(COUNT_MSG_ACCEPTED)]      = i_txin_events.accepted;
-    counter_event[int'(COUNT_MSG_DROP_LENGTH)]   = i_txin_events.drop_length;
-    counter_event[int'(COUNT_MSG_DROP_CONN)]     = i_txin_events.drop_connection;
-    counter_event[int'(COUNT_MSG_DROP_ROOM)]     = i_txin_events.drop_room;
-    counter_event[int'(COUNT_MSG_DROP_GAP)]      = i_txin_events.drop_gap;
-    counter_event[int'(COUNT_MSG_DROP_SHORT)]    = i_txin_events.drop_short;
-    counter_event[int'(COUNT_MSG_DROP_LONG)]     = i_txin_events.drop_long;
-    counter_event[int'(COUNT_VERDICT_PASS)]      = i_txin_events.verdict_pass;
-    counter_event[int'(COUNT_VERDICT_CANCEL)]    = i_txin_events.verdict_cancel;
-    counter_event[int'(COUNT_MSG_CANCELLED)]     = i_sched_events.cancelled;
-    counter_event[int'(COUNT_MSG_DROPPED_HEAD)]  = i_sched_events.dropped_head;
-    counter_event[int'(COUNT_LATE_VERDICT)]      = i_sched_events.late_verdict;
-    counter_event[int'(COUNT_TX_MESSAGE_FRAMES)] = i_txframe_events.message_frame;
-    counter_event[int'(COUNT_TX_ACK_FRAMES)]     = i_txframe_events.ack_frame;
-    counter_event[int'(COUNT_TX_HOST_FRAMES)]    = i_txframe_events.host_frame;
-    counter_event[int'(COUNT_TX_ABORTED_FRAMES)] = i_txframe_events.aborted_frame;
-    counter_event[int'(COUNT_RX_FRAMES)]         = i_rxparse_events.frame;
-    counter_event[int'(COUNT_RX_APP_SEGMENTS)]   = i_rxparse_events.app_segment;
-    counter_event[int'(COUNT_RX_HOST_FRAMES)]    = i_rxparse_events.host_frame;
-    counter_event[int'(COUNT_RX_DROP_APP_ROOM)]  = i_rxparse_events.drop_app_room;
-    counter_event[int'(COUNT_RX_DROP_HOST_ROOM)] = i_rxparse_events.drop_host_room;
-    counter_event[int'(COUNT_RX_BAD_CHECKSUM)]   = i_rxparse_events.bad_checksum;
-    counter_event[int'(COUNT_RX_BAD_FCS)]        = i_rxparse_events.bad_fcs;
-    counter_event[int'(COUNT_RX_DELIVERED)]      = i_conn_events.delivered;
-    counter_event[int'(COUNT_RX_TRIMMED)]        = i_conn_events.trimmed;
-    counter_event[int'(COUNT_RX_OUT_OF_ORDER)]   = i_conn_events.out_of_order;
-    counter_event[int'(COUNT_RX_OLD)]            = i_conn_events.old_segment;
-    counter_event[int'(COUNT_ACKS)]              = i_conn_events.acked;
-  end
-
   assign counter_clear = write_enable && write_select.counter_clear;
+  assign irq_clear = write_enable && write_select.irq_status ? irq_clear_written[IRQ_BITS-1:0] : '0;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || counter_clear) begin
-      for (int counter = 0; counter < COUNTERS; counter++) begin
-        counter_r[counter] <= '0;
-      end
-    end else begin
-      for (int counter = 0; counter < COUNTERS; counter++) begin
-        if (counter_event[counter] && counter_r[counter] != '1) begin
-          counter_r[counter] <= counter_r[counter] + 1'b1;
-        end
-      end
-    end
-  end
+  prg_oe_csr_counters u_counters (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_txin_events   (i_txin_events),
+      .i_txbuf_events  (i_txbuf_events),
+      .i_sched_events  (i_sched_events),
+      .i_txframe_events(i_txframe_events),
+      .i_rxparse_events(i_rxparse_events),
+      .i_conn_events   (i_conn_events),
+      .i_counter_clear (counter_clear),
+      .o_counters      (counter_r),
+      .i_irq_clear     (irq_clear),
+      .i_irq_enable    (irq_enable_r),
+      .o_irq_status    (irq_status_r),
+      .o_irq           (o_irq)
+  );
 
   // READ ADDRESS
   // The address is registered on the AR handshake and the data formed from it in the next
@@ -599,20 +663,8 @@ module prg_oe_csr
 
   always_comb begin
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
-      conn_words[conn] = setup_to_words(setup_r[conn], start_r[conn]);
-      conn_words[conn][CONN_REG_STATE] = state_word_t'{
-          reserved_high: '0,
-          pending_ack: i_conn_view[conn].pending_ack,
-          reserved_mid: '0,
-          generation: i_conn_view[conn].generation,
-          reserved_low: 1'b0,
-          state: i_conn_view[conn].state
-      };
-      conn_words[conn][CONN_REG_SND_UNA] = i_conn_view[conn].snd_una;
-      conn_words[conn][CONN_REG_SND_NXT] = i_conn_view[conn].snd_nxt;
-      conn_words[conn][CONN_REG_SND_GNT] = i_conn_view[conn].snd_gnt;
-      conn_words[conn][CONN_REG_RCV_NXT] = i_conn_view[conn].rcv_nxt;
-      conn_words[conn][CONN_REG_SND_WND] = i_conn_view[conn].snd_wnd;
+      conn_words[conn] =
+          view_to_words(setup_to_words(setup_r[conn], start_r[conn]), i_conn_view[conn]);
     end
 
     selected_words = '0;
@@ -650,6 +702,8 @@ module prg_oe_csr
       REG_LOCAL_IP: read_data = local_ip_r;
       REG_IP_CONFIG: read_data = ip_config_r;
       REG_VERDICT_LATENCY: read_data = CSR_DATA_W'(verdict_latency_r);
+      REG_RETRANSMIT_TIMEOUT: read_data = CSR_DATA_W'(retransmit_timeout_r);
+      REG_RETRANSMIT_LIMITS: read_data = limits_word;
       REG_TIME: read_data = CSR_DATA_W'(time_r);
       REG_IRQ_STATUS: read_data = CSR_DATA_W'(irq_status_r);
       REG_IRQ_ENABLE: read_data = CSR_DATA_W'(irq_enable_r);
@@ -702,7 +756,7 @@ module prg_oe_csr
   quiet_in_reset :
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_csr_awready && !o_csr_wready && !o_csr_bvalid
-      && !o_csr_arready && !o_csr_rvalid && !o_open_valid);
+      && !o_csr_arready && !o_csr_rvalid && !o_command_valid);
 
   // Manager rules
   awvalid_held_until_awready :
@@ -775,24 +829,42 @@ module prg_oe_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       perform && write_command && !w_strobe_full_r |=> o_csr_bresp == RESP_SLVERR);
 
-  open_pulse_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_open_valid |=> !o_open_valid);
+  command_pulse_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_command_valid |=> !o_command_valid);
 
-  open_with_first_okay_response :
+  command_with_first_okay_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_open_valid |-> o_csr_bvalid && o_csr_bresp == RESP_OKAY && !$past(
+      o_command_valid |-> o_csr_bvalid && o_csr_bresp == RESP_OKAY && !$past(
       bvalid_r
   ));
 
-  open_only_when_closed :
+  command_only_in_allowed_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_enable |-> 32'(command_conn) < CONNECTIONS
-      && i_conn_view[command_conn[CONN_INDEX_W-1:0]].state == CONN_CLOSED);
+      command_enable |-> 32'(command_conn) < CONNECTIONS && !command_pending_r[command_index]
+      && (command_kind == CONN_COMMAND_OPEN ? !conn_live[command_index]
+      : command_kind == CONN_COMMAND_DRAIN ? conn_established[command_index]
+      : conn_live[command_index]));
+
+  command_state_held_at_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_command_valid |-> (o_command.kind == CONN_COMMAND_OPEN
+      ? !conn_live[o_command.conn[CONN_INDEX_W-1:0]]
+      : o_command.kind == CONN_COMMAND_DRAIN ? conn_established[o_command.conn[CONN_INDEX_W-1:0]]
+      : conn_live[o_command.conn[CONN_INDEX_W-1:0]]));
+
+  unknown_opcode_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      perform && write_command && !(command_opcode inside {COMMAND_OPEN, COMMAND_COUNTER_CLEAR,
+      COMMAND_DRAIN, COMMAND_ABORT}) |=> o_csr_bresp == RESP_SLVERR);
+
+  drain_discards_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_txbuf_events.discarded != '0 |-> i_txbuf_events.discard_reason != CLOSE_DRAINED);
 
   no_clear_on_partial_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_clear |-> w_strobe_full_r);
 
-  // Time base and interrupt
+  // Time base
   time_counts_every_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -800,42 +872,22 @@ module prg_oe_csr
       o_time
   ) + 1'b1);
 
-  irq_follows_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> o_irq == $past(
-      |(irq_status_r & irq_enable_r)
-  ));
-
-  irq_event_sets_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      irq_event != '0 |=> (irq_status_r & $past(
-      irq_event
-  )) == $past(
-      irq_event
-  ));
-
-  // Setup fields of an open connection and counters
+  // Setup fields of an open connection
   // The checks read packed copies, because Verilator rejects $past of an unpacked array
   // element and samples it wrongly through a net assigned from one.
   conn_setup_t [CONNECTIONS-1:0] setup_view;
   conn_start_t [CONNECTIONS-1:0] start_view;
-  word_t [COUNTERS-1:0] count_view;
 
   always_comb begin
     for (int conn = 0; conn < CONNECTIONS; conn++) begin
       setup_view[conn] = setup_r[conn];
       start_view[conn] = start_r[conn];
     end
-    for (int counter = 0; counter < COUNTERS; counter++) begin
-      count_view[counter] = counter_r[counter];
-    end
   end
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_conn_checks
-    setup_kept_while_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_conn_view[conn].state != CONN_CLOSED |=> $stable(
+    setup_kept_while_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) conn_live[conn] |=> $stable(
         setup_view[conn]
     ) && $stable(
         start_view[conn]
@@ -843,21 +895,7 @@ module prg_oe_csr
 
     no_setup_write_unless_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        setup_write[conn] |-> i_conn_view[conn].state == CONN_CLOSED && !opening_r[conn]);
-  end
-
-  for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_checks
-    counter_steps_by_one :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !counter_clear |=> count_view[counter] == $past(
-        count_view[counter]
-    ) + CSR_DATA_W'($past(
-        counter_event[counter] && count_view[counter] != '1
-    )));
-
-    counter_cleared :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        counter_clear |=> count_view[counter] == '0);
+        setup_write[conn] |-> !conn_live[conn] && !command_pending_r[conn]);
   end
 `endif
 

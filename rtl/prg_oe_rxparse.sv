@@ -17,6 +17,7 @@ module prg_oe_rxparse
     input  logic            [           31:0] i_local_ip,
     input  conn_setup_t                       i_conn_setup      [CONNECTIONS],
     input  logic            [CONNECTIONS-1:0] i_conn_open,
+    input  logic            [CONNECTIONS-1:0] i_close,
     // SEGMENT SUMMARY
     output logic                              o_summary_valid,
     output seg_summary_t                      o_summary,
@@ -50,6 +51,7 @@ module prg_oe_rxparse
   localparam int unsigned HOST_COUNT_W = $clog2(HOST_FIFO_WORDS) + 1;
   localparam int unsigned SLOT_W = $clog2(APP_FIFO_FRAMES + 1);
   localparam int unsigned HOST_WORD_COUNT_W = $clog2(FRAME_WORDS + 1);
+  localparam int unsigned FRAME_BEATS_W = $clog2(FRAME_WORDS + 1);
   localparam int unsigned MIN_TOTAL_LENGTH = IP_HEADER_BYTES + TCP_HEADER_BYTES;
   localparam int unsigned MAX_TOTAL_LENGTH = MAX_FRAME_BYTES - ETH_HEADER_BYTES;
   // Datagram bytes from the start of the payload beat, given the total length
@@ -182,15 +184,18 @@ module prg_oe_rxparse
   logic [    BEAT_INDEX_W-1:0] s1_beat_r;
   logic [      BEAT_BYTES-1:0] s1_inside_r;  // bytes of the beat inside the IP datagram
   logic                        s1_beyond_r;  // the datagram goes on past this beat
+  logic                        s1_oversize_r;  // a beat past the largest frame
   logic [    BEAT_INDEX_W-1:0] next_beat_r;
+  logic [   FRAME_BEATS_W-1:0] frame_beats_r;  // beats of the frame so far, saturating
   logic [PAYLOAD_LENGTH_W-1:0] ip_left_r;  // datagram bytes from the next payload beat on
   logic                        ip_left_load;
   logic [PAYLOAD_LENGTH_W-1:0] ip_left_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r  <= 1'b0;
-      next_beat_r <= BEAT_FIRST;
+      s1_valid_r    <= 1'b0;
+      next_beat_r   <= BEAT_FIRST;
+      frame_beats_r <= '0;
     end else begin
       s1_valid_r <= i_mac_rx_tvalid;
       if (i_mac_rx_tvalid) begin
@@ -199,19 +204,25 @@ module prg_oe_rxparse
         end else if (next_beat_r != BEAT_LATER) begin
           next_beat_r <= next_beat_r + 1'b1;
         end
+        if (i_mac_rx_tlast) begin
+          frame_beats_r <= '0;
+        end else if (32'(frame_beats_r) < FRAME_WORDS) begin
+          frame_beats_r <= frame_beats_r + 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_mac_rx_tvalid) begin
-      s1_data_r   <= i_mac_rx_tdata;
-      s1_keep_r   <= i_mac_rx_tkeep;
-      s1_last_r   <= i_mac_rx_tlast;
-      s1_user_r   <= i_mac_rx_tuser;
-      s1_beat_r   <= next_beat_r;
+      s1_data_r <= i_mac_rx_tdata;
+      s1_keep_r <= i_mac_rx_tkeep;
+      s1_last_r <= i_mac_rx_tlast;
+      s1_user_r <= i_mac_rx_tuser;
+      s1_beat_r <= next_beat_r;
       s1_inside_r <= (next_beat_r >= BEAT_PAYLOAD) ? first_bytes(ip_left_r) : '1;
       s1_beyond_r <= (next_beat_r < BEAT_PAYLOAD) || (32'(ip_left_r) > BEAT_BYTES);
+      s1_oversize_r <= 32'(frame_beats_r) == FRAME_WORDS;
     end
   end
 
@@ -333,11 +344,18 @@ module prg_oe_rxparse
 
   assign data_offset = s1_data_r[8*AT_OFFSET+4+:4];
 
+  // A frame of three beats is classified like any other, its missing bytes taken as zero, so
+  // it is a segment only when it reaches the data offset. It then ends here, truncated.
+  logic short_segment;
+
   always_comb begin
-    class_app = header_ok_r && !s1_last_r && (|hit);
+    class_app = header_ok_r && (|hit);
     class_app &= field16(s1_data_r, AT_IP_DST_LOW) == i_local_ip[15:0];
     class_app &= data_offset == TCP_DATA_OFFSET[7:4];
+    class_app &= !s1_last_r || s1_keep_r[AT_OFFSET];
   end
+
+  assign short_segment = beat_tcp && s1_last_r && class_app;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,13 +363,30 @@ module prg_oe_rxparse
       class_store_r <= 1'b0;
     end else if (beat_tcp) begin
       class_app_r   <= class_app;
-      class_store_r <= class_app && app_room_r;
+      class_store_r <= class_app && app_room_r && !s1_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (beat_tcp) begin
       class_conn_r <= CONN_W'(hit_index);
+    end
+  end
+
+  // A close of the matched connection after the class was made, and up to the summary, marks the
+  // segment stale, so that it cannot act on a connection opened again before its summary.
+  logic class_stale_r;
+  logic close_of_class;
+
+  assign close_of_class = i_close[CONN_INDEX_W'(class_conn_r)];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_stale_r <= 1'b0;
+    end else if (beat_tcp) begin
+      class_stale_r <= 1'b0;
+    end else if (close_of_class) begin
+      class_stale_r <= 1'b1;
     end
   end
 
@@ -368,6 +403,7 @@ module prg_oe_rxparse
   logic                  ip_ok_r;
   logic                  tcp_ok;
   logic                  truncated;
+  logic                  oversize;
 
   always_comb begin
     tcp_select   = '0;
@@ -409,6 +445,7 @@ module prg_oe_rxparse
 
   assign tcp_ok    = residue_zero(tcp_pair);
   assign truncated = s1_beyond_r || |(s1_inside_r & ~s1_keep_r);
+  assign oversize  = frame_end && s1_oversize_r;
 
   // SEGMENT SUMMARY
   logic         segment_end;
@@ -416,8 +453,9 @@ module prg_oe_rxparse
   logic         summary_valid_r;
   seg_summary_t summary_r;
 
-  assign segment_end = frame_end && beat_payload && class_app_r;
+  assign segment_end = frame_end && beat_payload && class_app_r || short_segment;
 
+  // A three-beat segment has no window field and stores nothing
   always_comb begin
     summary_nxt.conn = class_conn_r;
     summary_nxt.seq = seq_r;
@@ -425,9 +463,17 @@ module prg_oe_rxparse
     summary_nxt.window = (s1_beat_r == BEAT_PAYLOAD) ? field16(s1_data_r, AT_WINDOW) : window_r;
     summary_nxt.flags = flags_r;
     summary_nxt.payload_length = payload_length_r;
-    summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated;
+    summary_nxt.checksum_ok = ip_ok_r && tcp_ok && !truncated && !s1_oversize_r;
     summary_nxt.fcs_ok = !s1_user_r;
-    summary_nxt.stored = class_store_r && payload_length_r != '0;
+    summary_nxt.stored = beat_payload && class_store_r && payload_length_r != '0;
+    summary_nxt.stale = class_stale_r || close_of_class;
+    if (beat_tcp) begin
+      summary_nxt.stale = 1'b0;
+      summary_nxt.conn  = CONN_W'(hit_index);
+      summary_nxt.seq   = field32(s1_data_r, AT_SEQ);
+      summary_nxt.ack   = field32(s1_data_r, AT_ACK);
+      summary_nxt.flags = byte_at(s1_data_r, AT_FLAGS);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -499,7 +545,7 @@ module prg_oe_rxparse
     end else begin
       flush_r <= word_joined && word_tail;
       if (beat_tcp) begin
-        write_left_r <= (class_app && app_room_r) ? payload_length_r : '0;
+        write_left_r <= (class_app && app_room_r && !s1_last_r) ? payload_length_r : '0;
       end else if (beat_payload) begin
         write_left_r <= word_tail ? '0 : left_after_word;
       end
@@ -519,7 +565,7 @@ module prg_oe_rxparse
   // output stage as well and the decision queue never overflows
   logic app_admit;
 
-  assign app_admit = beat_tcp && class_app && app_room_r && payload_length_r != '0;
+  assign app_admit = beat_tcp && class_app && app_room_r && !s1_last_r && payload_length_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -562,6 +608,7 @@ module prg_oe_rxparse
   // Every frame is written from its first beat while there is room. The TCP beat decides:
   // a host frame is committed there and from then on beat by beat, so the host stream can
   // start before the frame ends, and a segment's three beats are rewound in the next cycle.
+  // A three-beat segment rewinds at its last beat instead, because the next frame may follow.
   // A frame longer than the largest frame is cut, its last kept beat marked last.
   logic                               host_open_r;  // room at the first beat and not a segment
   logic                               host_open;
@@ -572,6 +619,8 @@ module prg_oe_rxparse
   logic                               host_write;
   logic                               host_commit;
   logic                               host_rewind_r;
+  logic                               host_rewind;
+  logic                               host_end;
   host_word_t                         host_write_word;
   host_word_t                         host_head;
   logic       [     HOST_COUNT_W-1:0] host_used;
@@ -580,7 +629,7 @@ module prg_oe_rxparse
   assign host_open  = beat_first ? host_room : host_open_r;
   assign host_words = beat_first ? '0 : host_words_r;
   assign host_frame = !(beat_payload && class_app_r);
-  assign host_write = s1_valid_r && host_open && 32'(host_words) < FRAME_WORDS;
+  assign host_write = s1_valid_r && host_open && 32'(host_words) < FRAME_WORDS && !short_segment;
 
   always_comb begin
     host_commit = 1'b0;
@@ -603,13 +652,16 @@ module prg_oe_rxparse
       host_words_r  <= '0;
       host_rewind_r <= 1'b0;
     end else begin
-      host_rewind_r <= beat_tcp && class_app && host_open;
+      host_rewind_r <= beat_tcp && class_app && host_open && !s1_last_r;
       if (s1_valid_r) begin
         host_open_r  <= host_open && !(beat_tcp && class_app) && !s1_last_r;
         host_words_r <= host_words + HOST_WORD_COUNT_W'(host_write);
       end
     end
   end
+
+  assign host_rewind = host_rewind_r || short_segment && host_open;
+  assign host_end    = frame_end && host_frame && !short_segment;
 
   prg_oe_rxfifo #(
       .WORDS(HOST_FIFO_WORDS),
@@ -620,7 +672,7 @@ module prg_oe_rxparse
       .i_write     (host_write),
       .i_write_data(host_write_word),
       .i_commit    (host_commit),
-      .i_rewind    (host_rewind_r),
+      .i_rewind    (host_rewind),
       .o_used      (host_used),
       .o_valid     (o_host_fifo_valid),
       .o_data      (host_head),
@@ -634,16 +686,21 @@ module prg_oe_rxparse
   // EVENT COUNTS
   rxparse_events_t events_nxt;
   rxparse_events_t events_r;
+  logic segment_room;  // room for the payload, which a three-beat segment has not got
+
+  assign segment_room = beat_tcp ? app_room_r : class_store_r;
 
   always_comb begin
     events_nxt                = '0;
     events_nxt.frame          = frame_end;
     events_nxt.app_segment    = segment_end;
-    events_nxt.drop_app_room  = segment_end && !class_store_r && payload_length_r != '0;
+    events_nxt.drop_app_room  = segment_end && !segment_room && payload_length_r != '0;
     events_nxt.bad_checksum   = segment_end && !summary_nxt.checksum_ok && !s1_user_r;
     events_nxt.bad_fcs        = frame_end && s1_user_r;
-    events_nxt.host_frame     = frame_end && host_frame && host_open;
-    events_nxt.drop_host_room = frame_end && host_frame && !host_open;
+    events_nxt.truncated      = segment_end && truncated;
+    events_nxt.oversize       = oversize;
+    events_nxt.host_frame     = host_end && host_open;
+    events_nxt.drop_host_room = host_end && !host_open;
   end
 
   always_ff @(posedge i_clk) begin
@@ -674,7 +731,8 @@ module prg_oe_rxparse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !word_joined && !word_tail);
 
   app_writes_fit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) app_write |-> 32'(app_used) < APP_FIFO_WORDS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      app_write |-> 32'(app_used) < APP_FIFO_WORDS);
 
   app_frames_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(app_frames_r) <= APP_FIFO_FRAMES);
@@ -685,6 +743,18 @@ module prg_oe_rxparse
 
   host_rewind_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_rewind_r |-> !host_write);
+
+  short_segment_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      short_segment |-> !summary_nxt.checksum_ok && !summary_nxt.stored && !app_admit);
+
+  oversize_segment_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      segment_end && s1_oversize_r |-> !summary_nxt.checksum_ok);
+
+  host_frame_cut_at_largest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_write |-> 32'(host_words) < FRAME_WORDS);
 
   segment_not_written_to_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) host_write |-> host_frame);

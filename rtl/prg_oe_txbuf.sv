@@ -1,51 +1,58 @@
-// Send buffer, per-connection message rings with their head views, and release on acknowledgement.
+// Send buffer, per-connection message rings with their heads, retransmission walks and release.
 module prg_oe_txbuf
   import prg_oe_pkg::*;
 #(
     parameter int unsigned CONNECTIONS = 8,
     parameter int unsigned SEND_BUFFER = 4096
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic         [       TIME_W-1:0] i_time,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic          [       TIME_W-1:0] i_time,
     // MESSAGE WRITE
-    input  logic                             i_start_valid,
-    input  msg_start_t                       i_start,
-    input  logic                             i_write_valid,
-    input  logic         [       BEAT_W-1:0] i_write_data,
-    input  logic                             i_end_valid,
-    input  msg_end_t                         i_end,
-    output logic         [  CONNECTIONS-1:0] o_room,
+    input  logic                              i_start_valid,
+    input  msg_start_t                        i_start,
+    input  logic                              i_write_valid,
+    input  logic          [       BEAT_W-1:0] i_write_data,
+    input  logic                              i_end_valid,
+    input  msg_end_t                          i_end,
+    output logic          [  CONNECTIONS-1:0] o_room,
     // HEADS
-    output msg_head_t                        o_head             [CONNECTIONS],
-    input  logic                             i_grant_event_valid,
-    input  grant_event_t                     i_grant_event,
-    input  logic                             i_discard_valid,
-    input  discard_t                         i_discard,
-    input  logic                             i_frame_done_valid,
-    input  frame_done_t                      i_frame_done,
+    output msg_head_t                         o_head             [CONNECTIONS],
+    input  logic                              i_grant_event_valid,
+    input  grant_event_t                      i_grant_event,
+    input  logic                              i_discard_valid,
+    input  discard_t                          i_discard,
+    input  logic                              i_frame_done_valid,
+    input  frame_done_t                       i_frame_done,
     // RELEASE AND OPEN
-    input  logic                             i_release_valid,
-    input  ack_release_t                     i_release,
-    input  logic                             i_open_valid,
-    input  logic         [       CONN_W-1:0] i_open_conn,
+    input  logic                              i_release_valid,
+    input  ack_release_t                      i_release,
+    input  logic                              i_open_valid,
+    input  logic          [       CONN_W-1:0] i_open_conn,
+    input  logic          [        SEQ_W-1:0] i_open_seq,
+    // RETRANSMISSION AND CLOSE
+    input  conn_view_t                        i_conn_view        [CONNECTIONS],
+    input  logic          [  CONNECTIONS-1:0] i_close,
+    input  close_reason_e                     i_close_reason     [CONNECTIONS],
+    input  logic          [  CONNECTIONS-1:0] i_retransmit_start,
+    input  logic          [  CONNECTIONS-1:0] i_retransmit_single,
+    output retx_head_t                        o_retx_head        [CONNECTIONS],
+    output logic          [  CONNECTIONS-1:0] o_empty,
+    output txbuf_events_t                     o_events,
     // PAYLOAD READ
-    input  logic                             i_read_valid,
-    input  logic         [       CONN_W-1:0] i_read_conn,
-    input  logic         [WORD_OFFSET_W-1:0] i_read_word,
-    output logic         [       BEAT_W-1:0] o_read_data
+    input  logic                              i_read_valid,
+    input  logic          [       CONN_W-1:0] i_read_conn,
+    input  logic          [WORD_OFFSET_W-1:0] i_read_word,
+    output logic          [       BEAT_W-1:0] o_read_data
 );
 
   localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
   localparam int unsigned REGION_WORDS = SEND_BUFFER / BEAT_BYTES;
   localparam int unsigned REGION_W = $clog2(REGION_WORDS);
-  localparam int unsigned USED_W = REGION_W + 1;
   localparam int unsigned RING_W = DESC_INDEX_W + 1;  // ring pointer with its lap bit
   localparam int unsigned WORDS_W = $clog2(MAX_MESSAGE_BEATS + 1);
-  localparam int unsigned ROOM_WORDS = MAX_MESSAGE_BEATS;
-  localparam int unsigned QUEUE_DEPTH = 3;  // lengths fetched ahead of the release pointer
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned AGE_TICK_W = 8;  // descriptor ages are counted in ticks of 256 cycles
+  localparam int unsigned DISCARD_W = DESC_INDEX_W + 1;
 
   // TYPES
   typedef struct packed {
@@ -60,23 +67,10 @@ module prg_oe_txbuf
   } descriptor_t;
 
   typedef struct packed {
-    logic [DESC_INDEX_W-1:0] desc;
-    logic                    complete;
-    descriptor_t             fields;
-  } head_entry_t;
-
-  typedef struct packed {
     logic [CONN_BITS-1:0]    conn;
     logic [DESC_INDEX_W-1:0] desc;
     descriptor_t             fields;
   } current_t;
-
-  typedef enum logic [1:0] {
-    HEAD_EMPTY   = 2'd0,  // no unsent message
-    HEAD_NEED    = 2'd1,  // the head register must be refilled
-    HEAD_LOADING = 2'd2,  // descriptor read in flight
-    HEAD_VALID   = 2'd3
-  } head_state_e;
 
   typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
@@ -85,13 +79,6 @@ module prg_oe_txbuf
     logic [LENGTH_W:0] rounded;
     rounded = {1'b0, length} + (LENGTH_W + 1)'(BEAT_BYTES - 1);
     return WORDS_W'(rounded >> BEAT_BYTES_W);
-  endfunction
-
-  function automatic logic time_reached(input logic [TIME_W-1:0] now,
-                                        input logic [TIME_W-1:0] due_time);
-    logic [TIME_W-1:0] difference;
-    difference = now - due_time;
-    return !difference[TIME_W-1];
   endfunction
 
   function automatic conn_mask_t lowest_request(input conn_mask_t request);
@@ -127,6 +114,15 @@ module prg_oe_txbuf
     return index;
   endfunction
 
+  function automatic logic [CONN_W:0] count_ones(input conn_mask_t bits);
+    logic [CONN_W:0] total;
+    total = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      total += (CONN_W + 1)'(bits[conn]);
+    end
+    return total;
+  endfunction
+
   // SHARED STATE
   current_t current_r;
   logic current_valid_r;  // message in progress whose descriptor is still wanted
@@ -141,6 +137,9 @@ module prg_oe_txbuf
   logic [CONN_BITS-1:0] load_conn_r;
   logic load_old_r;
   conn_mask_t load_last_r;
+  conn_mask_t walk_last_r;
+  logic head_turn_r;  // a head refill goes before a walk read if both wait
+  logic current_void_r;  // the message in progress was discarded before its end
   logic fetch_valid_r;
   logic [CONN_BITS-1:0] fetch_conn_r;
   conn_mask_t fetch_last_r;
@@ -154,12 +153,20 @@ module prg_oe_txbuf
   conn_mask_t load_target_old;
   logic [DESC_INDEX_W-1:0] fetch_target[CONNECTIONS];
   logic [GENERATION_W-1:0] generation[CONNECTIONS];
-  head_state_e head_state[CONNECTIONS];
   conn_mask_t load_request;
   conn_mask_t load_urgent;
   conn_mask_t load_grant;
   conn_mask_t fetch_request;
   conn_mask_t fetch_grant;
+  logic [DESC_INDEX_W-1:0] walk_target[CONNECTIONS];
+  conn_mask_t walk_request;
+  conn_mask_t walk_grant;
+  conn_mask_t discard_of_current;
+  conn_mask_t acked;
+  conn_mask_t pending;
+  conn_mask_t pending_pick;
+  logic [DISCARD_W-1:0] pending_count[CONNECTIONS];
+  close_reason_e pending_reason[CONNECTIONS];
 
   // RAM read data
   descriptor_t load_data;
@@ -170,15 +177,22 @@ module prg_oe_txbuf
   logic [CONN_BITS-1:0] end_conn;
   logic take_valid;
   logic done_valid;
+  logic retx_take_valid;
+  logic retx_done_valid;
   logic tick;
 
   assign start_conn = CONN_BITS'(i_start.conn);
   assign end_conn = current_r.conn;
   assign take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE;
-  assign done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE;
+  assign done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_MESSAGE
+      && !i_frame_done.stale;
+  assign retx_take_valid = i_grant_event_valid && i_grant_event.kind == FRAME_RETRANSMIT;
+  assign retx_done_valid = i_frame_done_valid && i_frame_done.kind == FRAME_RETRANSMIT
+      && !i_frame_done.stale;
   assign tick = i_time[AGE_TICK_W-1:0] == '1;
 
   conn_mask_t open_mask;
+  conn_mask_t empty_mask;  // rings emptied at the end of this cycle
 
   always_comb begin
     open_mask = '0;
@@ -186,6 +200,8 @@ module prg_oe_txbuf
       open_mask[CONN_BITS'(i_open_conn)] = 1'b1;
     end
   end
+
+  assign empty_mask = open_mask | i_close;
 
   // MESSAGE IN PROGRESS
   // The descriptor is written to the RAM once, at the message end, so the push and the end
@@ -220,9 +236,18 @@ module prg_oe_txbuf
         current_valid_r  <= 1'b0;
         current_active_r <= 1'b0;
       end
-      if (i_open_valid && CONN_BITS'(i_open_conn) == current_r.conn) begin
+      if (empty_mask[current_r.conn]) begin
         current_valid_r <= 1'b0;
       end
+    end
+  end
+
+  // A message discarded before its end is never held, whatever its end reports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start_valid) begin
+      current_void_r <= 1'b0;
+    end else if (discard_of_current != '0) begin
+      current_void_r <= 1'b1;
     end
   end
 
@@ -307,29 +332,50 @@ module prg_oe_txbuf
     end_descriptor.dropped = !i_end.ok;
   end
 
+  logic [CONN_BITS-1:0] walk_conn;
+  logic [CONN_BITS-1:0] read_conn;
+  logic [DESC_INDEX_W-1:0] read_desc;
+
   assign load_conn = onehot_index(load_grant);
+  assign walk_conn = onehot_index(walk_grant);
+  assign read_conn = (load_grant != '0) ? load_conn : walk_conn;
+  assign read_desc = (load_grant != '0) ? granted_desc(
+      load_grant, load_target
+  ) : granted_desc(
+      walk_grant, walk_target
+  );
 
   prg_ram_1r1w #(
       .DEPTH(CONNECTIONS * DESCRIPTORS),
       .WIDTH($bits(descriptor_t))
   ) u_descriptors (
       .i_clk          (i_clk),
-      .i_read         (load_grant != '0),
-      .i_read_address ({load_conn, granted_desc(load_grant, load_target)}),
+      .i_read         ((load_grant | walk_grant) != '0),
+      .i_read_address ({read_conn, read_desc}),
       .o_rdata        (load_data),
       .i_write        (i_end_valid && current_valid_r),
       .i_write_address({end_conn, current_r.desc}),
       .i_wdata        (end_descriptor)
   );
 
-  // HEAD LOAD SELECT
+  // DESCRIPTOR READ SELECT
   // A refill after a take goes first, so the next head of that connection is never held up by
-  // refills of other connections.
+  // refills of other connections. Other refills and walk reads take turns while both wait.
+  logic load_urgent_any;
+  logic load_turn;
+
+  assign load_urgent_any = (load_request & load_urgent) != '0;
+  assign load_turn = load_request != '0 && (walk_request == '0 || head_turn_r);
+
   always_comb begin
-    if ((load_request & load_urgent) != '0) begin
+    load_grant = '0;
+    walk_grant = '0;
+    if (load_urgent_any) begin
       load_grant = lowest_request(load_request & load_urgent);
-    end else begin
+    end else if (load_turn) begin
       load_grant = round_robin(load_request, load_last_r);
+    end else begin
+      walk_grant = round_robin(walk_request, walk_last_r);
     end
   end
 
@@ -337,10 +383,18 @@ module prg_oe_txbuf
     if (!i_rst_n) begin
       load_valid_r <= 1'b0;
       load_last_r  <= '0;
+      walk_last_r  <= '0;
+      head_turn_r  <= 1'b0;
     end else begin
       load_valid_r <= load_grant != '0;
       if (load_grant != '0) begin
         load_last_r <= load_grant;
+      end
+      if (walk_grant != '0) begin
+        walk_last_r <= walk_grant;
+        head_turn_r <= 1'b1;
+      end else if (!load_urgent_any && load_turn) begin
+        head_turn_r <= 1'b0;
       end
     end
   end
@@ -377,7 +431,7 @@ module prg_oe_txbuf
       fetch_valid_r <= 1'b0;
       fetch_last_r  <= '0;
     end else begin
-      fetch_valid_r <= (fetch_grant & ~open_mask) != '0;
+      fetch_valid_r <= (fetch_grant & ~empty_mask) != '0;
       if (fetch_grant != '0) begin
         fetch_last_r <= fetch_grant;
       end
@@ -390,375 +444,150 @@ module prg_oe_txbuf
 
   // CONNECTIONS
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
-    logic [RING_W-1:0] push_r;
-    logic [RING_W-1:0] send_r;
-    logic [RING_W-1:0] release_r;
-    logic [RING_W-1:0] fetch_r;
-    logic restored_r;
-    logic [DESC_INDEX_W-1:0] restored_desc_r;
-    logic [REGION_W-1:0] free_word_r;
-    logic [USED_W-1:0] used_r;
-    logic [ACKED_W-1:0] credit_r;
-    logic [GENERATION_W-1:0] generation_r;
-    logic [DESCRIPTORS-1:0] void_r;
-    head_state_e state_r;
-    head_entry_t head_r;
-    logic due_r;
-    logic urgent_r;
-    logic [LENGTH_W-1:0] queue_r[QUEUE_DEPTH];
-    logic [QUEUE_COUNT_W-1:0] queue_count_r;
-    logic [RING_W-1:0] old_count_r;  // descriptors from the release pointer pushed two ticks ago
-    logic [RING_W-1:0] recent_count_r;  // the same, one tick ago
+    logic [RING_W-1:0] accepted_after;
 
-    // Events of this connection
-    logic open_here;
-    logic start_here;
-    logic end_here;
-    logic take_here;
-    logic discard_here;
-    logic done_here;
-    logic restore_here;
-    logic abandon_here;
-    logic release_in_here;
-    logic load_here;
-    logic fetch_here;
-    logic fetched_here;
+    prg_oe_txbuf_walk #(
+        .CONNECTIONS(CONNECTIONS),
+        .SEND_BUFFER(SEND_BUFFER),
+        .CONN_INDEX (conn)
+    ) u_walk (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_time              (i_time),
+        .i_tick              (tick),
+        .i_start_valid       (i_start_valid),
+        .i_start_conn        (start_conn),
+        .i_start             (i_start),
+        .i_end_valid         (i_end_valid),
+        .i_end               (i_end),
+        .i_current_valid     (current_valid_r),
+        .i_current_active    (current_active_r),
+        .i_current_void      (current_void_r),
+        .i_current_conn      (current_r.conn),
+        .i_current_desc      (current_r.desc),
+        .i_current_fields    (current_r.fields),
+        .o_push_pointer      (push_pointer[conn]),
+        .o_free_word         (free_word[conn]),
+        .o_generation        (generation[conn]),
+        .o_room              (o_room[conn]),
+        .o_head              (o_head[conn]),
+        .i_take_valid        (take_valid),
+        .i_retx_take_valid   (retx_take_valid),
+        .i_grant_conn        (i_grant_event.conn),
+        .i_discard_valid     (i_discard_valid),
+        .i_discard_conn      (i_discard.conn),
+        .i_discard_generation(i_discard.generation),
+        .i_done_valid        (done_valid),
+        .i_retx_done_valid   (retx_done_valid),
+        .i_done_conn         (i_frame_done.conn),
+        .i_done_generation   (i_frame_done.generation),
+        .i_done_good         (i_frame_done.good),
+        .i_done_dropped      (i_frame_done.dropped),
+        .i_done_desc         (i_frame_done.desc),
+        .o_discard_of_current(discard_of_current[conn]),
+        .o_load_request      (load_request[conn]),
+        .o_load_urgent       (load_urgent[conn]),
+        .o_load_target       (load_target[conn]),
+        .o_load_target_old   (load_target_old[conn]),
+        .i_load_grant        (load_grant[conn]),
+        .i_load_valid        (load_valid_r),
+        .i_load_conn         (load_conn_r),
+        .i_load_old          (load_old_r),
+        .i_load_data         (load_data),
+        .o_walk_request      (walk_request[conn]),
+        .o_walk_target       (walk_target[conn]),
+        .i_walk_grant        (walk_grant[conn]),
+        .o_fetch_request     (fetch_request[conn]),
+        .o_fetch_target      (fetch_target[conn]),
+        .i_fetch_grant       (fetch_grant[conn]),
+        .i_fetch_valid       (fetch_valid_r),
+        .i_fetch_conn        (fetch_conn_r),
+        .i_fetch_data        (fetch_data),
+        .i_release_valid     (i_release_valid),
+        .i_release           (i_release),
+        .i_open_valid        (i_open_valid),
+        .i_open_conn         (i_open_conn),
+        .i_open_seq          (i_open_seq),
+        .o_acked             (acked[conn]),
+        .o_empty             (o_empty[conn]),
+        .i_snd_una           (i_conn_view[conn].snd_una),
+        .i_recover           (i_conn_view[conn].recover),
+        .i_close             (i_close[conn]),
+        .i_retransmit_start  (i_retransmit_start[conn]),
+        .i_retransmit_single (i_retransmit_single[conn]),
+        .o_retx_head         (o_retx_head[conn]),
+        .o_accepted_after    (accepted_after)
+    );
 
-    assign open_here = i_open_valid && i_open_conn == CONN_W'(conn);
-    assign start_here = i_start_valid && start_conn == CONN_BITS'(conn);
-    assign end_here = i_end_valid && current_valid_r && end_conn == CONN_BITS'(conn);
-    assign take_here = take_valid && i_grant_event.conn == CONN_W'(conn);
-    assign discard_here = i_discard_valid && i_discard.conn == CONN_W'(conn);
-    assign done_here = done_valid && i_frame_done.conn == CONN_W'(conn)
-        && i_frame_done.generation == generation_r;
-    assign restore_here = done_here && !i_frame_done.good && !i_frame_done.dropped;
-    assign abandon_here = done_here && !i_frame_done.good && i_frame_done.dropped;
-    assign release_in_here = i_release_valid && i_release.conn == CONN_W'(conn);
-    assign load_here = load_grant[conn];
-    assign fetch_here = fetch_grant[conn];
-    assign fetched_here = fetch_valid_r && fetch_conn_r == CONN_BITS'(conn);
-
-    // HEAD TARGET
-    logic head_valid;
-    logic leave;
-    logic ring_empty;
-    logic [DESC_INDEX_W-1:0] target;
-    logic target_is_current;
-    logic [DESC_INDEX_W-1:0] target_distance;
-
-    assign head_valid = state_r == HEAD_VALID;
-    assign leave = head_valid && (take_here || discard_here);
-    assign ring_empty = !restored_r && send_r == push_r;
-    assign target = restored_r ? restored_desc_r : DESC_INDEX_W'(send_r);
-    assign target_is_current = current_valid_r && current_r.conn == CONN_BITS'(conn)
-        && current_r.desc == target;
-    assign target_distance = target - DESC_INDEX_W'(release_r);
-
-    assign load_request[conn] = state_r == HEAD_NEED && !ring_empty && !target_is_current;
-    assign load_urgent[conn] = urgent_r;
-    assign load_target[conn] = target;
-    assign load_target_old[conn] = RING_W'(target_distance) < old_count_r;
-
-    // HEAD STATE
-    // A message pushed when no other unsent one is left, counting a head that leaves in the
-    // same cycle, goes straight into the head register so that it is shown in the next cycle.
-    logic last_leaves;
-    logic load_from_start;
-    head_state_e state_nxt;
-
-    assign last_leaves = leave && (restored_r ? send_r == push_r : send_r + 1'b1 == push_r);
-    assign load_from_start = start_here && (state_r == HEAD_VALID ? last_leaves : ring_empty);
-
-    always_comb begin
-      state_nxt = state_r;
-      if (open_here) begin
-        state_nxt = HEAD_EMPTY;
-      end else if (restore_here) begin
-        state_nxt = HEAD_NEED;
-      end else if (load_from_start) begin
-        state_nxt = HEAD_VALID;
-      end else begin
-        case (state_r)
-          HEAD_VALID: begin
-            if (leave) begin
-              state_nxt = HEAD_NEED;
-            end
-          end
-          HEAD_NEED: begin
-            if (ring_empty) begin
-              state_nxt = HEAD_EMPTY;
-            end else if (target_is_current) begin
-              state_nxt = HEAD_VALID;
-            end else if (load_here) begin
-              state_nxt = HEAD_LOADING;
-            end
-          end
-          HEAD_LOADING: state_nxt = HEAD_VALID;
-          default: ;
-        endcase
-      end
-    end
-
-    // HEAD REGISTER
-    // The due flag is held as "due before this cycle"; the output adds the equality with the
-    // current time, so a head loaded at the push is due exactly in its due cycle.
-    logic due_now;
-    head_entry_t head_nxt;
-    logic due_nxt;
-
-    assign due_now = due_r || i_time == head_r.fields.due_time;
-
-    always_comb begin
-      head_nxt = head_r;
-      due_nxt  = due_now;
-      if (state_r == HEAD_LOADING) begin
-        head_nxt.desc     = DESC_INDEX_W'(target);
-        head_nxt.complete = 1'b1;
-        head_nxt.fields   = load_data;
-        due_nxt           = load_old_r || time_reached(i_time, load_data.due_time);
-      end else if (load_from_start) begin
-        head_nxt.desc               = DESC_INDEX_W'(push_r);
-        head_nxt.complete           = 1'b0;
-        head_nxt.fields.word_offset = free_word_r;
-        head_nxt.fields.length      = i_start.length;
-        head_nxt.fields.spec        = i_start.spec;
-        head_nxt.fields.vidx        = i_start.vidx;
-        head_nxt.fields.due_time    = i_start.due_time;
-        head_nxt.fields.sum         = '0;
-        head_nxt.fields.dropped     = 1'b0;
-        head_nxt.fields.generation  = generation_r;
-        due_nxt                     = 1'b0;
-      end else if (state_r == HEAD_NEED) begin
-        head_nxt.desc     = current_r.desc;
-        head_nxt.complete = 1'b0;
-        head_nxt.fields   = current_r.fields;
-        due_nxt           = time_reached(i_time, current_r.fields.due_time);
-      end
-
-      // The end of the message in progress reaches the head in the same cycle as the RAM.
-      if (end_here && head_nxt.desc == current_r.desc && state_r != HEAD_LOADING) begin
-        head_nxt.complete       = 1'b1;
-        head_nxt.fields.sum     = i_end.sum;
-        head_nxt.fields.dropped = !i_end.ok;
-      end
-    end
+    // CLOSE DISCARDS
+    // Several connections can close in one cycle, so each keeps its count until it is sent.
+    logic pending_r;
+    logic [DISCARD_W-1:0] pending_count_r;
+    close_reason_e pending_reason_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        state_r  <= HEAD_EMPTY;
-        urgent_r <= 1'b0;
-      end else begin
-        state_r  <= state_nxt;
-        urgent_r <= (state_nxt == HEAD_NEED) && (urgent_r || (leave && take_here));
+        pending_r <= 1'b0;
+      end else if (i_close[conn]) begin
+        pending_r <= accepted_after != '0;
+      end else if (pending_pick[conn]) begin
+        pending_r <= 1'b0;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      head_r <= head_nxt;
-      due_r  <= due_nxt;
-    end
-
-    // RELEASE WALK
-    // The message at the release pointer goes when it is void or the acknowledged bytes cover
-    // it. Unsent and in-flight messages are never covered, because acknowledged bytes never
-    // pass the good frame ends.
-    logic release_now;
-    logic release_void;
-    logic [LENGTH_W-1:0] release_length;
-
-    assign release_length = queue_r[0];
-    assign release_void = void_r[DESC_INDEX_W'(release_r)];
-    assign release_now = queue_count_r != '0
-        && (release_void || credit_r >= ACKED_W'(release_length));
-
-    logic [RING_W-1:0] fetched_ahead;
-
-    assign fetched_ahead = fetch_r - release_r;
-    assign fetch_request[conn] = fetch_r != push_r && fetched_ahead < RING_W'(QUEUE_DEPTH);
-    assign fetch_target[conn] = DESC_INDEX_W'(fetch_r);
-
-    // LENGTH QUEUE
-    logic [LENGTH_W-1:0] queue_nxt[QUEUE_DEPTH];
-    logic [QUEUE_COUNT_W-1:0] queue_count_nxt;
-
-    always_comb begin
-      logic [QUEUE_COUNT_W-1:0] kept;
-      queue_nxt = queue_r;
-      kept = queue_count_r;
-      if (release_now) begin
-        for (int entry = 0; entry < QUEUE_DEPTH - 1; entry++) begin
-          queue_nxt[entry] = queue_r[entry+1];
-        end
-        kept = queue_count_r - 1'b1;
-      end
-      queue_count_nxt = kept;
-      if (fetched_here) begin
-        queue_nxt[kept] = fetch_data;
-        queue_count_nxt = kept + 1'b1;
+      if (i_close[conn]) begin
+        pending_count_r  <= DISCARD_W'(accepted_after);
+        pending_reason_r <= i_close_reason[conn];
       end
     end
 
-    // COUNTS
-    logic [ACKED_W-1:0] credit_added;
-    logic [ACKED_W-1:0] credit_nxt;
-    logic [ USED_W-1:0] used_nxt;
-    logic [ RING_W-1:0] held;
-
-    assign credit_added = credit_r + (release_in_here ? i_release.bytes : '0);
-    assign credit_nxt = (release_now && !release_void)
-        ? credit_added - ACKED_W'(release_length) : credit_added;
-    assign used_nxt = used_r + (start_here ? USED_W'(message_words(
-        i_start.length
-    )) : '0) - (release_now ? USED_W'(message_words(
-        release_length
-    )) : '0);
-    assign held = push_r - release_r;
-
-    function automatic logic [RING_W-1:0] count_down(input logic [RING_W-1:0] count,
-                                                     input logic released);
-      return (released && count != '0) ? count - 1'b1 : count;
-    endfunction
-
-    // POINTERS AND COUNTS
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || open_here) begin
-        push_r         <= '0;
-        send_r         <= '0;
-        release_r      <= '0;
-        fetch_r        <= '0;
-        restored_r     <= 1'b0;
-        free_word_r    <= '0;
-        used_r         <= '0;
-        credit_r       <= '0;
-        queue_count_r  <= '0;
-        old_count_r    <= '0;
-        recent_count_r <= '0;
-      end else begin
-        if (start_here) begin
-          push_r      <= push_r + 1'b1;
-          free_word_r <= free_word_r + REGION_W'(message_words(i_start.length));
-        end
-        if (leave && !restored_r) begin
-          send_r <= send_r + 1'b1;
-        end
-        if (restore_here) begin
-          restored_r <= 1'b1;
-        end else if (leave) begin
-          restored_r <= 1'b0;
-        end
-        if (release_now) begin
-          release_r <= release_r + 1'b1;
-        end
-        if (fetch_here) begin
-          fetch_r <= fetch_r + 1'b1;
-        end
-        used_r        <= used_nxt;
-        credit_r      <= credit_nxt;
-        queue_count_r <= queue_count_nxt;
-        if (tick) begin
-          old_count_r    <= count_down(recent_count_r, release_now);
-          recent_count_r <= held - RING_W'(release_now);
-        end else begin
-          old_count_r    <= count_down(old_count_r, release_now);
-          recent_count_r <= count_down(recent_count_r, release_now);
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (restore_here) begin
-        restored_desc_r <= i_frame_done.desc;
-      end
-      queue_r <= queue_nxt;
-    end
-
-    // The generation counts the opens of the connection since reset.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        generation_r <= '0;
-      end else if (open_here) begin
-        generation_r <= generation_r + 1'b1;
-      end
-    end
-
-    // VOID MESSAGES
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        void_r <= '0;
-      end else begin
-        if (start_here) begin
-          void_r[DESC_INDEX_W'(push_r)] <= 1'b0;
-        end
-        if (discard_here && head_valid) begin
-          void_r[head_r.desc] <= 1'b1;
-        end
-        if (abandon_here) begin
-          void_r[i_frame_done.desc] <= 1'b1;
-        end
-      end
-    end
-
-    // OUTPUTS
-    assign push_pointer[conn] = push_r;
-    assign free_word[conn] = free_word_r;
-    assign generation[conn] = generation_r;
-    assign head_state[conn] = state_r;
-    // Room takes part in the top's connection ready, which must be low in reset.
-    assign o_room[conn] = i_rst_n && used_r <= USED_W'(REGION_WORDS - ROOM_WORDS)
-        && held != RING_W'(DESCRIPTORS);
-
-    always_comb begin
-      o_head[conn].valid       = head_valid;
-      o_head[conn].due         = due_now;
-      o_head[conn].complete    = head_r.complete;
-      o_head[conn].dropped     = head_r.fields.dropped;
-      o_head[conn].spec        = head_r.fields.spec;
-      o_head[conn].vidx        = head_r.fields.vidx;
-      o_head[conn].length      = head_r.fields.length;
-      o_head[conn].desc        = head_r.desc;
-      o_head[conn].word_offset = WORD_OFFSET_W'(head_r.fields.word_offset);
-      o_head[conn].sum         = head_r.fields.sum;
-      o_head[conn].generation  = head_r.fields.generation;
-    end
+    assign pending[conn] = pending_r;
+    assign pending_count[conn] = pending_count_r;
+    assign pending_reason[conn] = pending_reason_r;
 
     // ASSERTIONS
 `ifndef SYNTHESIS
-    loading_has_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == HEAD_LOADING |-> load_valid_r && load_conn_r == CONN_BITS'(conn));
-
-    used_within_region :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(REGION_WORDS));
-
-    ring_within_size :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        held <= RING_W'(DESCRIPTORS) && RING_W'(send_r - release_r) <= held
-        && fetched_ahead <= held);
-
-    queue_matches_fetches :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        RING_W'(queue_count_r) + RING_W'(fetched_here) <= fetched_ahead);
-
-    credit_never_wraps :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || open_here)
-        release_in_here |-> ACKED_W'(credit_r + i_release.bytes) >= credit_r);
-
-    restore_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || open_here)
-        restore_here |-> !restored_r);
-
-    restore_behind_send :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || open_here)
-        restore_here |->
-        RING_W'(DESC_INDEX_W'(i_frame_done.desc - DESC_INDEX_W'(release_r)))
-        < RING_W'(send_r - release_r));
-
-    release_behind_send :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        release_now |-> release_r != send_r
-        && !(restored_r && restored_desc_r == DESC_INDEX_W'(release_r)));
+    close_count_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close[conn] |-> !pending_r);
 `endif
   end
+
+  // EVENTS
+  // One pending close count goes out per cycle, lowest connection first.
+  logic [DISCARD_W-1:0] pick_count;
+  close_reason_e pick_reason;
+  txbuf_events_t events_r;
+  conn_mask_t acked_bits_r;
+
+  assign pending_pick = lowest_request(pending);
+
+  always_comb begin
+    logic [DISCARD_W-1:0] count;
+    logic [1:0] reason;
+    count  = '0;
+    reason = '0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      count |= pending_pick[conn] ? pending_count[conn] : '0;
+      reason |= pending_pick[conn] ? pending_reason[conn] : '0;
+    end
+    pick_count  = count;
+    pick_reason = close_reason_e'(reason);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acked_bits_r <= '0;
+      events_r     <= '0;
+    end else begin
+      acked_bits_r            <= acked;
+      events_r.acked          <= count_ones(acked_bits_r);
+      events_r.discarded      <= pick_count;
+      events_r.discard_reason <= pick_reason;
+    end
+  end
+
+  assign o_events = events_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -796,12 +625,12 @@ module prg_oe_txbuf
 
   take_of_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_valid |-> head_state[CONN_BITS'(i_grant_event.conn)] == HEAD_VALID
+      take_valid |-> o_head[CONN_BITS'(i_grant_event.conn)].valid
       && o_head[CONN_BITS'(i_grant_event.conn)].length == i_grant_event.length);
 
   discard_of_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_discard_valid |-> head_state[CONN_BITS'(i_discard.conn)] == HEAD_VALID);
+      i_discard_valid |-> o_head[CONN_BITS'(i_discard.conn)].valid);
 
   read_never_meets_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -819,11 +648,37 @@ module prg_oe_txbuf
 `endif
 
   // Fields that only the other units use
+  logic unused_view;
+
+  always_comb begin
+    unused_view = 1'b0;
+    for (int conn = 0; conn < CONNECTIONS; conn++) begin
+      unused_view ^= ^{
+        i_conn_view[conn].state,
+        i_conn_view[conn].generation,
+        i_conn_view[conn].snd_gnt,
+        i_conn_view[conn].snd_nxt,
+        i_conn_view[conn].rcv_nxt,
+        i_conn_view[conn].snd_wnd,
+        i_conn_view[conn].pending_ack,
+        i_conn_view[conn].fin_received,
+        i_conn_view[conn].go_back,
+        i_conn_view[conn].probe,
+        i_conn_view[conn].dup_count,
+        i_conn_view[conn].retries,
+        i_conn_view[conn].backoff,
+        i_conn_view[conn].timer_running,
+        i_conn_view[conn].timer_ticks
+      };
+    end
+  end
+
   logic unused_inputs;
   assign unused_inputs = ^{
     i_discard.spec,
     i_discard.vidx,
     i_discard.dropped,
+    i_discard.late,
     i_frame_done.length,
     i_frame_done.late,
     i_frame_done.spec,

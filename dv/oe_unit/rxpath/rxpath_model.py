@@ -48,6 +48,7 @@ SUMMARY = Layout(
     ("checksum_ok", 1),
     ("fcs_ok", 1),
     ("stored", 1),
+    ("stale", 1),
 )
 DECISION = Layout(("deliver", 1), ("conn", CONN_W), ("skip", PAYLOAD_LENGTH_W), ("bytes", PAYLOAD_LENGTH_W))
 CONN_SETUP = Layout(
@@ -61,6 +62,8 @@ EVENTS = Layout(
     ("drop_host_room", 1),
     ("bad_checksum", 1),
     ("bad_fcs", 1),
+    ("truncated", 1),
+    ("oversize", 1),
 )
 EVENT_NAMES = [name for name, _, _ in EVENTS.fields]
 
@@ -180,10 +183,13 @@ def classify(config, data):
     """Connection index of a segment, or None for the host stream.
 
     A total length above the frame is not known when the frame is classified: the frame is taken as a
-    segment and reported with a bad checksum, as the receive notes of the bench state.
+    segment and reported with a bad checksum, as the receive notes of the bench state. A frame of fewer
+    than three beats goes to the host stream; the first three beats of a longer one decide, bytes past its
+    end taken as zero.
     """
-    if len(data) <= 3 * BEAT_BYTES:
+    if len(data) <= 2 * BEAT_BYTES:
         return None
+    data = classified_bytes(data)
     if int.from_bytes(data[0:6], "big") != config.local_mac or data[12:14] != b"\x08\x00":
         return None
     if data[14] != 0x45 or data[23] != 6:
@@ -206,9 +212,25 @@ def classify(config, data):
     return None
 
 
+def classified_bytes(data):
+    """The first three beats of a frame, zero past its end."""
+    return data[: 3 * BEAT_BYTES].ljust(3 * BEAT_BYTES, b"\0")
+
+
+def truncated(data):
+    """A segment whose frame ends before its IP total length."""
+    return 14 + int.from_bytes(data[16:18], "big") > len(data)
+
+
+def oversize(data):
+    """A frame longer than the largest frame's beat count, whatever it carries."""
+    return len(data) > FRAME_WORDS * BEAT_BYTES
+
+
 def checksum_ok(data):
+    """A truncated or oversize segment is discarded as if its checksum were wrong."""
     total_length = int.from_bytes(data[16:18], "big")
-    if 14 + total_length > len(data):
+    if truncated(data) or oversize(data):
         return False
     if ones_sum(data[14:34]) != 0xFFFF:
         return False
@@ -225,13 +247,18 @@ def expected_summary(config, frame):
         conn=frame.app_conn,
         seq=int.from_bytes(data[38:42], "big"),
         ack=int.from_bytes(data[42:46], "big"),
-        # A frame cut inside the window field leaves it unspecified
+        # A frame cut inside a field leaves it unspecified
         window=int.from_bytes(data[48:50], "big") if len(data) >= 50 else None,
-        flags=data[47],
+        flags=data[47] if len(data) >= 48 else None,
         payload_length=payload_length,
         checksum_ok=int(checksum_ok(data)),
         fcs_ok=int(not frame.bad_fcs),
     )
+
+
+def short_segment(frame):
+    """A segment of three beats ends at its TCP header: it stores nothing and needs no room."""
+    return frame.app_conn is not None and len(frame.data) <= 3 * BEAT_BYTES
 
 
 def expected_host_bytes(data):
@@ -391,6 +418,7 @@ def random_frame(rng, maker, peers, config, weights=None):
         "ipv6": 1,
         "short": 1,
         "oversize": 1,
+        "oversize_segment": 1,
     }
     if weights:
         kinds.update(weights)
@@ -432,6 +460,12 @@ def _frame_of_kind(rng, maker, peers, config, kind):
                 frame = data_segment(peer.next, rng.randint(20, 300), False, kind=kind)
                 total = int.from_bytes(frame.data[16:18], "big")
             maker.truncate(frame, rng.randint(3 * BEAT_BYTES + 1, 14 + total - 1))
+        return frame
+    if kind == "oversize_segment":
+        # A good segment padded past the largest frame: 1,521 bytes at least
+        length = maker.payload_length()
+        frame = data_segment(peer.next, length, False, flags="PA", kind=kind)
+        frame.data += bytes(rng.getrandbits(8) for _ in range(oversize_pad(rng, len(frame.data))))
         return frame
     if kind == "overlap":
         back = rng.randint(1, 200)
@@ -488,6 +522,15 @@ def _frame_of_kind(rng, maker, peers, config, kind):
     if kind == "oversize":
         return maker.oversize()
     return maker.arp()
+
+
+def oversize_pad(rng, length, beats=None):
+    """Padding that takes a frame of length bytes past the largest frame, to a chosen beat count."""
+    limit = FRAME_WORDS * BEAT_BYTES
+    if beats is None:
+        beats = rng.choice([FRAME_WORDS + 1, FRAME_WORDS + 1, FRAME_WORDS + 2, FRAME_WORDS + 5])
+    target = rng.randint(max(limit + 1, (beats - 1) * BEAT_BYTES + 1), beats * BEAT_BYTES)
+    return max(0, target - length)
 
 
 def annotate(config, frame):
