@@ -519,7 +519,7 @@ the limit-bank copy gained its data register and then on the final tree.
    * - Figure
      - First attempt
      - Second, before the copy register
-     - Second, final tree
+     - Second, 1.0
    * - Cells after synthesis
      - 139,832
      - 106,331
@@ -541,13 +541,13 @@ the limit-bank copy gained its data register and then on the final tree.
      - -58.5 (TNS -1,374.2, 87 endpoints)
      - -7.1 (TNS -11.3, 2 endpoints)
 
-On the final tree the core is 434,444 um2 and the macro grid fills it up to
+On the 1.0 tree the core is 434,444 um2 and the macro grid fills it up to
 494 um of its 663 um height. The run took just under two hours, with a peak
 of 4.5 GB in global placement.
 
-The two failing endpoints of the final tree are bits of the register block's
+The two failing endpoints of the 1.0 tree are bits of the register block's
 read data register (``u_csr.o_csr_rdata``), reached from ``i_csr_araddr``
-after its 800 ps of input delay through the register decode and the read
+after its 1,100 ps of input delay through the register decode and the read
 multiplexer. On the earlier tree every failing path instead started at
 ``i_rej_tready`` and ended at a read address or enable pin of a ledger tile.
 The output treadys set the advance enable of the whole gate, and in the
@@ -559,6 +559,19 @@ repair, which the flow runs only from clock tree synthesis on, would upsize
 such chains, but the default build is not taken that far, so the miss stands
 as measured. The advance enable also has the least slack between the units
 of the small build (see Timing between units).
+
+In 1.0.1 the register block captures the read address at the AR handshake,
+and ``make synth`` times the path from ``i_csr_araddr`` into the address
+register at +1,600.4 ps. The default build of this tree was placed twice, and
+global placement converged neither time, so there is no figure after
+placement for it. Both runs reached an overflow of 0.099 before the
+routability passes began. In the sixth routability pass the inflated cell area
+grew by 48.7% and the estimated congestion rose from 1.30 to 2.24, the placer
+went back to its snapshot with more inflation, and from then on the overflow
+stayed between 0.42 and 0.55. The first run was stopped after about three
+hours at iteration 4,210 with three other layouts on the machine, and the
+second after 2 hours 50 minutes at iteration 6,470 with four threads. We
+did not try the placement without the routability passes.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
