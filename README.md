@@ -229,7 +229,7 @@ release run and were not measured again.
 | Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +246.4 ps (slow corner) and +594.6 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
 | Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
 | Gate-level reset check and smoke test with routed delays, 360 MHz | pass | pass at the slow and the fast corner with the routed delays of all eight units | `make gls-sdf-slow`, `make gls-sdf-fast` |
-| Setup slack after placement, default build | 0 ps or more | -7.1 ps after detailed placement, TNS -11.3 ps on 2 endpoints, from i_csr_araddr to the register block's read data (placement parasitics, ideal clock, before setup repair) | `make pnr-default-place` |
+| Setup slack after placement, default build | 0 ps or more | no figure for 1.0.1: global placement did not converge in two runs. Best figure, on the 1.0 tree: -7.1 ps after detailed placement, TNS -11.3 ps on 2 endpoints, from i_csr_araddr to the register block's read data (placement parasitics, ideal clock, before setup repair), a path that 1.0.1 cuts with the registered read address | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
 figures of every unit in full.
@@ -262,16 +262,19 @@ connections, 4,096 bytes) unless the row says otherwise.
 
 ### Pre-trade risk gate
 
-- The default build misses setup after placement by 7.1 ps at the slow
-  corner (TNS -11.3 ps, 2 endpoints), measured before any setup repair,
-  because the flow repairs setup only from clock tree synthesis on and the
-  default build is not taken that far. Both failing paths run from
-  `i_csr_araddr` through the register decode and read multiplexer to the
-  read data register. This is the second attempt: the first missed by
-  4,068.7 ps on the ledger's read multiplexer, which has since been rebuilt
-  with a select flop per row of tiles. The same attempt placed on the tree
-  just before the limit-bank copy register missed by 58.5 ps, on the advance
-  enable into the ledger's read addresses.
+- The default build has no setup figure after placement for 1.0.1. Its
+  global placement was run twice on this tree and converged neither time:
+  after the sixth routability pass inflated the cells by 48.7% the overflow
+  stayed between 0.42 and 0.55 for thousands of iterations, and both runs
+  were stopped (after about three hours and after 2 hours 50 minutes). The
+  best figure is from the 1.0 tree, which missed setup after placement by
+  7.1 ps at the slow corner (TNS -11.3 ps, 2 endpoints) before any setup
+  repair, on the two paths from `i_csr_araddr` to the read data register
+  that 1.0.1 cuts by registering the read address (that path now has
+  +1,600.4 ps after synthesis). Earlier attempts missed by 4,068.7 ps on the
+  ledger's read multiplexer, since rebuilt with a select flop per row of
+  tiles, and by 58.5 ps on the advance enable into the ledger's read
+  addresses. Placement without the routability passes was not tried.
 - The advance enable is the tightest path of the design. It starts at the
   output treadys after 800 ps of input delay and reaches about 14,000 flops
   and every RAM strobe within the cycle. Between the units of the small build
