@@ -250,7 +250,7 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Frame's last beat in to the segment's first payload beat out | at most 4 cycles | 4 cycles | `make test` |
 | Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
-| Protocol models | no error, each run under five minutes | 9 runs, 0.25 to 4.5 million states each, no error, 15 to 183 s each (each run with the commands of `make model`, one at a time; the target was not run as a whole) | `make model` |
+| Protocol models | no error, each run under five minutes | 9 runs (messages: transmit, receive, lifecycle, drain; pipeline: transmit, receive, retransmit, lifecycle, lifecycle with receive), 0.25 to 4.5 million states each, no error, 20 to 223 s each | `make model` |
 | Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
 | Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
 | Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
