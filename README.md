@@ -198,13 +198,14 @@ checksums from it as an independent implementation).
 
 The figures below come from runs on this tree. The latest `.ci/run` was on a
 clean clone with an empty HOME, with TEST_JOBS=4, FORMAL_JOBS=2 and
-MUTANT_JOBS=3, on an 8-core machine that was also running three to four
-layouts. It was made before the last change to test_random's pair phase,
-failed one check (the stalled ACCOUNT_RATE reject bin had 9 hits, under the
-minimum of 10) and ran only the gate's mutant rows. After the change, `make
-test-unit test-top coverage` passed on the gate, and the gate's coverage rows
-below come from that run. The gate's rows marked 1.0 are from the 1.0
-release run and were not measured again.
+MUTANT_JOBS=3, on an 8-core machine that also ran a layout for its first
+twenty minutes and the protocol models during its mutant step. Every test,
+coverage and formal check passed. Five engine mutant rows, all tested with
+the connsched bench, hit the mutant runner's wall-clock limit of 420 s and
+counted as errors (a time-out is never a kill). The limit is now 900 s, and
+those five rows were run again with it (see the engine's mutant row). The
+gate's rows marked 1.0 are from the 1.0 release run and were not measured
+again.
 
 ### Pre-trade risk gate
 
@@ -220,8 +221,8 @@ release run and were not measured again.
 | RTL branch coverage | 90% | 100.0% (457 of 457) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 21 of 21 pieces in the latest `.ci/run` | `make formal` |
-| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 657 s in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 413 passed, 1 failed (the bin above, since fixed), 2 known issues, in 23.5 minutes (1,407 s) beside three to four layouts, with both blocks' tests and the gate's mutant rows | `.ci/run` |
+| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 583 passed, 5 failed (the five mutant time-outs above), no known issue, in 67 minutes (4,038 s), of which 46 minutes (2,756 s) were the 89 mutant rows at three jobs | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -308,6 +309,11 @@ connections, 4,096 bytes) unless the row says otherwise.
 
 ### Order-entry TCP engine
 
+- The latest `.ci/run` took 67 minutes, over the aim of 30 and the limit of
+  60 that this README sets for both blocks. The 89 mutant rows took 46 of
+  them at three jobs on a shared machine; the engine's rows tested with the
+  connsched bench each need five to six minutes. The rows were not moved to
+  shorter tests.
 - The engine has no coverage closure and no formal proofs yet, and it has
   not been placed or routed. Its synthesis figures have no wires, and hold is
   not repaired at that step.
