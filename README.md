@@ -198,13 +198,14 @@ checksums from it as an independent implementation).
 
 The figures below come from runs on this tree. The latest `.ci/run` was on a
 clean clone with an empty HOME, with TEST_JOBS=4, FORMAL_JOBS=2 and
-MUTANT_JOBS=3, on an 8-core machine that was also running three to four
-layouts. It was made before the last change to test_random's pair phase,
-failed one check (the stalled ACCOUNT_RATE reject bin had 9 hits, under the
-minimum of 10) and ran only the gate's mutant rows. After the change, `make
-test-unit test-top coverage` passed on the gate, and the gate's coverage rows
-below come from that run. The gate's rows marked 1.0 are from the 1.0
-release run and were not measured again.
+MUTANT_JOBS=3, on an 8-core machine that also ran a layout for its first
+twenty minutes and the protocol models during its mutant step. Every test,
+coverage and formal check passed. Five engine mutant rows, all tested with
+the connsched bench, hit the mutant runner's wall-clock limit of 420 s and
+counted as errors (a time-out is never a kill). The limit is now 900 s, and
+those five rows were run again with it (see the engine's mutant row). The
+gate's rows marked 1.0 are from the 1.0 release run and were not measured
+again.
 
 ### Pre-trade risk gate
 
@@ -220,8 +221,8 @@ release run and were not measured again.
 | RTL branch coverage | 90% | 100.0% (457 of 457) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 21 of 21 pieces in the latest `.ci/run` | `make formal` |
-| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 59 passed, 0 failed, in 657 s in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 413 passed, 1 failed (the bin above, since fixed), 2 known issues, in 23.5 minutes (1,407 s) beside three to four layouts, with both blocks' tests and the gate's mutant rows | `.ci/run` |
+| Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 583 passed, 5 failed (the five mutant time-outs above), no known issue, in 67 minutes (4,038 s), of which 46 minutes (2,756 s) were the 89 mutant rows at three jobs | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -229,7 +230,7 @@ release run and were not measured again.
 | Setup and hold slack between units, small build, both corners | 0 ps or more | worst setup +246.4 ps (slow corner) and +594.6 ps (fast), worst hold +133.1 ps (slow) and +80.8 ps (fast), TNS 0, with zero wire on prg_top's nets | `make pnr-cross` |
 | Gate-level reset check from X and smoke test | pass | pass with the routed netlists of all eight units | `make gls` |
 | Gate-level reset check and smoke test with routed delays, 360 MHz | pass | pass at the slow and the fast corner with the routed delays of all eight units | `make gls-sdf-slow`, `make gls-sdf-fast` |
-| Setup slack after placement, default build | 0 ps or more | -7.1 ps after detailed placement, TNS -11.3 ps on 2 endpoints, from i_csr_araddr to the register block's read data (placement parasitics, ideal clock, before setup repair) | `make pnr-default-place` |
+| Setup slack after placement, default build | 0 ps or more | no figure for 1.0.1: global placement did not converge in two runs. Best figure, on the 1.0 tree: -7.1 ps after detailed placement, TNS -11.3 ps on 2 endpoints, from i_csr_araddr to the register block's read data (placement parasitics, ideal clock, before setup repair), a path that 1.0.1 cuts with the registered read address | `make pnr-default-place` |
 
 doc/layout.rst gives the layout settings, the unit port budgets and the
 figures of every unit in full.
@@ -250,11 +251,11 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Frame's last beat in to the segment's first payload beat out | at most 4 cycles | 4 cycles | `make test` |
 | Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
-| Protocol models | no error, each run under five minutes | 9 runs, 0.25 to 4.5 million states each, no error, 15 to 183 s each (each run with the commands of `make model`, one at a time; the target was not run as a whole) | `make model` |
+| Protocol models | no error, each run under five minutes | 9 runs (messages: transmit, receive, lifecycle, drain; pipeline: transmit, receive, retransmit, lifecycle, lifecycle with receive), 0.25 to 4.5 million states each, no error, 20 to 223 s each | `make model` |
 | Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
 | Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
 | Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
-| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches); `make mutants` on both blocks gave 89 passed, 0 failed in 2,346 s with two jobs | `make mutants` |
+| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files | `make mutants` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
@@ -262,16 +263,19 @@ connections, 4,096 bytes) unless the row says otherwise.
 
 ### Pre-trade risk gate
 
-- The default build misses setup after placement by 7.1 ps at the slow
-  corner (TNS -11.3 ps, 2 endpoints), measured before any setup repair,
-  because the flow repairs setup only from clock tree synthesis on and the
-  default build is not taken that far. Both failing paths run from
-  `i_csr_araddr` through the register decode and read multiplexer to the
-  read data register. This is the second attempt: the first missed by
-  4,068.7 ps on the ledger's read multiplexer, which has since been rebuilt
-  with a select flop per row of tiles. The same attempt placed on the tree
-  just before the limit-bank copy register missed by 58.5 ps, on the advance
-  enable into the ledger's read addresses.
+- The default build has no setup figure after placement for 1.0.1. Its
+  global placement was run twice on this tree and converged neither time:
+  after the sixth routability pass inflated the cells by 48.7% the overflow
+  stayed between 0.42 and 0.55 for thousands of iterations, and both runs
+  were stopped (after about three hours and after 2 hours 50 minutes). The
+  best figure is from the 1.0 tree, which missed setup after placement by
+  7.1 ps at the slow corner (TNS -11.3 ps, 2 endpoints) before any setup
+  repair, on the two paths from `i_csr_araddr` to the read data register
+  that 1.0.1 cuts by registering the read address (that path now has
+  +1,600.4 ps after synthesis). Earlier attempts missed by 4,068.7 ps on the
+  ledger's read multiplexer, since rebuilt with a select flop per row of
+  tiles, and by 58.5 ps on the advance enable into the ledger's read
+  addresses. Placement without the routability passes was not tried.
 - The advance enable is the tightest path of the design. It starts at the
   output treadys after 800 ps of input delay and reaches about 14,000 flops
   and every RAM strobe within the cycle. Between the units of the small build
@@ -305,6 +309,11 @@ connections, 4,096 bytes) unless the row says otherwise.
 
 ### Order-entry TCP engine
 
+- The latest `.ci/run` took 67 minutes, over the aim of 30 and the limit of
+  60 that this README sets for both blocks. The 89 mutant rows took 46 of
+  them at three jobs on a shared machine; the engine's rows tested with the
+  connsched bench each need five to six minutes. The rows were not moved to
+  shorter tests.
 - The engine has no coverage closure and no formal proofs yet, and it has
   not been placed or routed. Its synthesis figures have no wires, and hold is
   not repaired at that step.
