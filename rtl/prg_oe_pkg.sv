@@ -504,6 +504,15 @@ package prg_oe_pkg;
   localparam int unsigned IRQ_PEER_FIN = 7;
   localparam int unsigned IRQ_BITS = 8;
 
+  // Send-buffer words of a message of the given length
+  localparam int unsigned MESSAGE_WORDS_W = $clog2(MAX_MESSAGE_BEATS + 1);
+
+  function automatic logic [MESSAGE_WORDS_W-1:0] message_words(input logic [LENGTH_W-1:0] length);
+    logic [LENGTH_W:0] rounded;
+    rounded = {1'b0, length} + (LENGTH_W + 1)'(BEAT_BYTES - 1);
+    return MESSAGE_WORDS_W'(rounded >> BEAT_BYTES_W);
+  endfunction
+
   // Ones' complement add of two 16-bit words with the end-around carry
   function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
     logic [16:0] sum;

@@ -50,7 +50,6 @@ module prg_oe_txbuf
   localparam int unsigned REGION_WORDS = SEND_BUFFER / BEAT_BYTES;
   localparam int unsigned REGION_W = $clog2(REGION_WORDS);
   localparam int unsigned RING_W = DESC_INDEX_W + 1;  // ring pointer with its lap bit
-  localparam int unsigned WORDS_W = $clog2(MAX_MESSAGE_BEATS + 1);
   localparam int unsigned AGE_TICK_W = 8;  // descriptor ages are counted in ticks of 256 cycles
   localparam int unsigned DISCARD_W = DESC_INDEX_W + 1;
 
@@ -75,12 +74,6 @@ module prg_oe_txbuf
   typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
   // HELPERS
-  function automatic logic [WORDS_W-1:0] message_words(input logic [LENGTH_W-1:0] length);
-    logic [LENGTH_W:0] rounded;
-    rounded = {1'b0, length} + (LENGTH_W + 1)'(BEAT_BYTES - 1);
-    return WORDS_W'(rounded >> BEAT_BYTES_W);
-  endfunction
-
   function automatic conn_mask_t lowest_request(input conn_mask_t request);
     return request & (~request + 1'b1);
   endfunction
@@ -591,13 +584,13 @@ module prg_oe_txbuf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [WORDS_W-1:0] words_left_r;
+  logic [MESSAGE_WORDS_W-1:0] words_left_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       words_left_r <= '0;
     end else if (i_start_valid) begin
-      words_left_r <= message_words(i_start.length) - WORDS_W'(i_write_valid);
+      words_left_r <= message_words(i_start.length) - MESSAGE_WORDS_W'(i_write_valid);
     end else if (i_write_valid) begin
       words_left_r <= words_left_r - 1'b1;
     end

@@ -87,7 +87,6 @@ module prg_oe_txbuf_walk
 
   localparam int unsigned REGION_WORDS = SEND_BUFFER / BEAT_BYTES;
   localparam int unsigned USED_W = REGION_W + 1;
-  localparam int unsigned WORDS_W = $clog2(MAX_MESSAGE_BEATS + 1);
   localparam int unsigned ROOM_WORDS = MAX_MESSAGE_BEATS;
   localparam int unsigned QUEUE_DEPTH = 3;  // lengths fetched ahead of the release pointer
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -137,12 +136,6 @@ module prg_oe_txbuf_walk
   } walk_state_e;
 
   // HELPERS
-  function automatic logic [WORDS_W-1:0] message_words(input logic [LENGTH_W-1:0] length);
-    logic [LENGTH_W:0] rounded;
-    rounded = {1'b0, length} + (LENGTH_W + 1)'(BEAT_BYTES - 1);
-    return WORDS_W'(rounded >> BEAT_BYTES_W);
-  endfunction
-
   function automatic logic time_reached(input logic [TIME_W-1:0] now,
                                         input logic [TIME_W-1:0] due_time);
     logic [TIME_W-1:0] difference;
