@@ -141,6 +141,7 @@ def baseline_top(test_names, base, work, timeout):
     (work / "baseline").mkdir(parents=True, exist_ok=True)
     output = run(["python3", "dv/run.py", "--build", str(work / "baseline" / "top"), "--only", ",".join(test_names),
                   "--sets", "small"], base, work / "baseline" / "top.log", timeout) or ""
+    prune(work / "baseline" / "top")
     return {name: test_outcome(name, output) for name in test_names}
 
 
@@ -149,6 +150,7 @@ def baseline_unit(name, base, work, timeout):
     (work / "baseline").mkdir(parents=True, exist_ok=True)
     output = run(test_command(name, base, work / "baseline" / name), base, work / "baseline" / f"{name}.log",
                  timeout) or ""
+    prune(work / "baseline" / name)
     return {name: test_outcome(name, output)}
 
 
@@ -156,9 +158,11 @@ def baseline_engine(parameter_set, test_names, base, work, timeout):
     """Run the engine's named top-level tests of one parameter set once on the unmutated copy."""
     (work / "baseline").mkdir(parents=True, exist_ok=True)
     names = [name.removeprefix("oe.").partition("@")[0] for name in test_names]
-    output = run(["python3", "dv/oe/run.py", "--build", str(work / "baseline" / "oe"), "--rtl", str(base / "rtl"),
+    build = work / "baseline" / f"oe_{parameter_set}"
+    output = run(["python3", "dv/oe/run.py", "--build", str(build), "--rtl", str(base / "rtl"),
                   "--only", ",".join(names), "--sets", parameter_set, "--jobs", "1"], base,
                  work / "baseline" / f"oe_{parameter_set}.log", timeout) or ""
+    prune(build)
     return {name: test_outcome(name, output) for name in test_names}
 
 
@@ -176,12 +180,24 @@ def baseline(pool, test_names, base, work, timeout):
     return runs
 
 
+def prune(folder):
+    """Keep the logs and drop the copies and simulator builds, which take up to 1 GB a run."""
+    for path in sorted(folder.rglob("*"), reverse=True):
+        if path.is_symlink() or (path.is_file() and path.suffix not in (".log", ".xml", ".txt")):
+            path.unlink()
+        elif path.is_dir() and not path.is_symlink() and not any(path.iterdir()):
+            path.rmdir()
+
+
 def mutant(row, base, work, timeout):
     """Returns (result, note) for one row."""
     try:
         return run_mutant(row, base, work, timeout)
     except Exception as error:  # a broken copy or a missing tool is a mutant that could not run
         return "error", f"{type(error).__name__}: {error}"
+    finally:
+        shutil.rmtree(work / row["id"] / "tree", ignore_errors=True)
+        prune(work / row["id"])
 
 
 def run_mutant(row, base, work, timeout):
@@ -217,11 +233,6 @@ def run_mutant(row, base, work, timeout):
         result, note = "survived", ""
     else:
         result, note = "error", outcome
-    # Keep the logs and drop the simulator builds, which are large
-    for path in (folder / "build").rglob("*"):
-        if path.is_file() and path.suffix not in (".log", ".xml"):
-            path.unlink()
-    shutil.rmtree(tree, ignore_errors=True)
     return result, note
 
 
