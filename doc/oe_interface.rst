@@ -148,6 +148,11 @@ A transfer happens in a cycle in which valid and ready are both high.
      - out/in/out/out/out
      - 1/1/128/16/1
      - received frames that the engine does not consume, whole
+   * - ``o_host_rx_tuser``
+     - out
+     - 2
+     - on the last beat: [0] the frame had the FCS mark, [1] the frame was
+       cut after its 95th beat; zero on other beats
    * - ``i_csr_*``, ``o_csr_*``
      - 
      - 
@@ -429,7 +434,7 @@ buffered whole and starts only when its last beat is in the buffer, so it is
 gapless on the MAC stream whatever the host does. The buffer holds 128 beats
 and at most 8 frames, and ``o_host_tx_tready`` is low while either limit is
 reached. A host frame longer than 128 beats is discarded at its last beat,
-is not sent and is not counted. Host frames are never aborted.
+is not sent and counts in TX_HOST_DISCARDS. Host frames are never aborted.
 
 Sequence numbers
 ----------------
@@ -480,7 +485,8 @@ Transmit scheduling
 -------------------
 
 A connection presents at most one frame at a time, chosen by this priority:
-a retransmission, a new message, a window probe, then a pure ACK. A connection
+a retransmission, an owed ACK, a new message, a window probe, then a pure
+ACK. A connection
 that is established or draining is live, and only a live connection presents
 frames.
 
@@ -499,6 +505,9 @@ A new message is eligible when all of these hold:
 
 A window probe is eligible when the connection is live, has no unresolved
 frame and has a probe requested (see Window probes).
+
+An owed ACK is a pure ACK frame. It is eligible when the connection is live,
+owes an ACK (see Pending ACK) and has no frame between its grant and its end.
 
 A pure ACK is eligible when the connection is live, has its pending
 ACK set, has no frame between its grant and its end, and no new message of it
@@ -541,6 +550,15 @@ equals rcv_nxt at that moment. A frame that ends with the abort mark clears
 nothing, because the peer never sees it. So a segment accepted while a frame
 is on the wire keeps the ACK pending, and the next frame of the connection,
 or a pure ACK, carries the newer number.
+
+A connection owes an ACK from the end of a frame of it with the abort mark,
+if its pending ACK is set after that cycle (a segment of the same cycle
+counts), to the next good end of any frame of it, and it owes none after a
+close or an OPEN. The owed ACK goes ahead of new messages,
+so at most one aborted frame of a connection lies between its pending ACK and
+a frame that carries the acknowledgement, whatever the verdicts. Without it a
+connection fed only speculative messages that are cancelled after their grant
+would never acknowledge received data.
 
 Retransmission
 --------------
@@ -640,7 +658,9 @@ its FIFO for a frame of the largest size (1,514 bytes), or for a 33rd segment,
 is dropped whole (RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM, IRQ_STATUS bit 2).
 A segment without payload stores nothing, needs no room and is never dropped
 for room. A host frame longer than 95 beats is cut after its 95th beat,
-which then carries ``tlast``.
+which then carries ``tlast`` and ``o_host_rx_tuser[1]``. The FCS mark of a cut
+frame is not known when its last host beat is written, so
+``o_host_rx_tuser[0]`` is zero on it.
 A segment dropped for room still passes its ACK and window to the
 connection, if its checksums and FCS are good, and its data is treated as not
 accepted.
@@ -650,8 +670,9 @@ mark is set, is discarded without effect on the connection (RX_BAD_CHECKSUM
 or RX_BAD_FCS, IRQ_STATUS bit 3). RX_BAD_FCS counts every frame with the FCS
 mark, segment or not, and RX_BAD_CHECKSUM counts segments whose FCS mark is
 clear. A host frame is forwarded from its third beat on, before its FCS mark
-is known, so a host frame with the mark reaches the host stream unchanged and
-is counted in both RX_BAD_FCS and RX_HOST_FRAMES. A good segment is processed in arrival
+is known, so a host frame with the mark reaches the host stream whole, with
+``o_host_rx_tuser[0]`` on its last beat, and is counted in both RX_BAD_FCS and
+RX_HOST_FRAMES. Software discards it. A good segment is processed in arrival
 order, in two steps.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
@@ -761,7 +782,8 @@ Receive errors
      - Outcome
      - Counters
    * - FCS mark set
-     - a segment is discarded; a host frame is forwarded unchanged
+     - a segment is discarded; a host frame is forwarded with
+       ``o_host_rx_tuser[0]`` on its last beat
      - RX_BAD_FCS
    * - IP header or TCP checksum wrong
      - segment discarded
@@ -770,7 +792,8 @@ Receive errors
      - discarded
      - RX_BAD_CHECKSUM and RX_TRUNCATED
    * - frame longer than 95 beats (1,520 bytes)
-     - a segment is discarded; a host frame is cut after its 95th beat
+     - a segment is discarded; a host frame is cut after its 95th beat, which
+       carries ``o_host_rx_tuser[1]``
      - RX_OVERSIZE, and RX_BAD_CHECKSUM for a segment
    * - IHL other than 5, a fragment, TCP options, any other protocol or
        address
@@ -1061,7 +1084,7 @@ Connection registers
      - RO
      - [2:0] state (see Connection lifecycle), [5:4] generation, [8]
        pending ACK, [9] FIN received, [10] go-back in progress, [11] probe
-       wanted, [13:12] duplicate ACK count, [19:16] retries, [23:20] backoff
+       wanted, [13:12] duplicate ACK count, [14] ACK owed, [19:16] retries, [23:20] backoff
    * - 0x04
      - REMOTE_MAC_HI
      - RW
@@ -1210,6 +1233,9 @@ before its BVALID is lost, and events from the BVALID cycle on are counted.
    * - 42, 43
      - RX_TRUNCATED, RX_OVERSIZE
      - segments ending before their IP total length, frames over 95 beats
+   * - 44
+     - TX_HOST_DISCARDS
+     - host frames over 128 beats, discarded without being sent
 
 Reset
 -----

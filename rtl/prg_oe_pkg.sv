@@ -44,6 +44,9 @@ package prg_oe_pkg;
   localparam int unsigned APP_FIFO_FRAMES = 32;
   localparam int unsigned HOST_FIFO_WORDS = 128;
   localparam int unsigned HOST_TX_WORDS = 128;
+  localparam int unsigned HOST_RX_USER_W = 2;  // on the last beat
+  localparam int unsigned HOST_RX_USER_BAD_FCS = 0;
+  localparam int unsigned HOST_RX_USER_CUT = 1;
 
   // FRAMES
   localparam int unsigned HEADER_BYTES = 54;
@@ -429,6 +432,7 @@ package prg_oe_pkg;
   localparam int unsigned STATE_GO_BACK_BIT = 10;
   localparam int unsigned STATE_PROBE_BIT = 11;
   localparam int unsigned STATE_DUP_COUNT_LSB = 12;
+  localparam int unsigned STATE_ACK_OWED_BIT = 14;
   localparam int unsigned STATE_RETRIES_LSB = 16;
   localparam int unsigned STATE_BACKOFF_LSB = 20;
   localparam int unsigned TIMER_RUNNING_BIT = 16;
@@ -489,9 +493,10 @@ package prg_oe_pkg;
     COUNT_RX_CHALLENGES     = 6'd40,
     COUNT_RX_FINS           = 6'd41,
     COUNT_RX_TRUNCATED      = 6'd42,
-    COUNT_RX_OVERSIZE       = 6'd43
+    COUNT_RX_OVERSIZE       = 6'd43,
+    COUNT_TX_HOST_DISCARDS  = 6'd44
   } counter_e;
-  localparam int unsigned COUNTERS = 44;
+  localparam int unsigned COUNTERS = 45;
 
   // Interrupt status bits
   localparam int unsigned IRQ_MSG_DROP = 0;
