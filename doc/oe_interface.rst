@@ -74,7 +74,8 @@ Elaboration stops with a message on any other value. Fixed sizes:
      - frames for the host
    * - Host transmit buffer
      - 128 words
-     - one host frame of up to 1,514 bytes is buffered whole before it is sent
+     - host frames of up to 95 beats (1,520 bytes), each buffered whole before
+       it is sent
 
 Ports
 -----
@@ -433,8 +434,10 @@ Host frames from ``i_host_tx_*`` are sent byte for byte. A host frame is
 buffered whole and starts only when its last beat is in the buffer, so it is
 gapless on the MAC stream whatever the host does. The buffer holds 128 beats
 and at most 8 frames, and ``o_host_tx_tready`` is low while either limit is
-reached. A host frame longer than 128 beats is discarded at its last beat,
-is not sent and counts in TX_HOST_DISCARDS. Host frames are never aborted.
+reached. A host frame longer than 95 beats is never sent. From its 96th beat
+on, ``o_host_tx_tready`` stays high and its beats are dropped, its earlier
+beats are freed, and it counts in TX_HOST_DISCARDS at its last beat. Host
+frames are never aborted.
 
 Sequence numbers
 ----------------
@@ -539,6 +542,9 @@ one host frame before each connection frame:
 
 Here 20 beats is the longest message frame and 95 beats the longest host
 frame. With eight connections a connection frame waits at most 1,018 cycles.
+The bound holds for the frame that a connection presents. A new message
+behind an owed ACK or behind retransmissions of its connection waits up to
+one such bound for each frame ahead of it.
 
 Pending ACK
 ~~~~~~~~~~~
@@ -552,11 +558,15 @@ is on the wire keeps the ACK pending, and the next frame of the connection,
 or a pure ACK, carries the newer number.
 
 A connection owes an ACK from the end of a frame of it with the abort mark,
-if its pending ACK is set after that cycle (a segment of the same cycle
-counts), to the next good end of any frame of it, and it owes none after a
-close or an OPEN. The owed ACK goes ahead of new messages,
-so at most one aborted frame of a connection lies between its pending ACK and
-a frame that carries the acknowledgement, whatever the verdicts. Without it a
+if its pending ACK is set when that end is applied, to the next good end of
+any frame of it, and it owes none after a close or an OPEN. A segment reaches
+the pending ACK up to five cycles after its last beat (see Receive), so a
+segment that ends within five cycles before the aborted end may or may not
+make the ACK owed, and either outcome is correct. The owed ACK goes ahead of
+new messages, so after a frame of the connection has ended with the abort
+mark and the ACK pending, the next frame granted to it carries the
+acknowledgement, whatever the verdicts. Frames granted before that end are
+not held back and can end with the abort mark too. Without it a
 connection fed only speculative messages that are cancelled after their grant
 would never acknowledge received data.
 
@@ -670,9 +680,11 @@ mark is set, is discarded without effect on the connection (RX_BAD_CHECKSUM
 or RX_BAD_FCS, IRQ_STATUS bit 3). RX_BAD_FCS counts every frame with the FCS
 mark, segment or not, and RX_BAD_CHECKSUM counts segments whose FCS mark is
 clear. A host frame is forwarded from its third beat on, before its FCS mark
-is known, so a host frame with the mark reaches the host stream whole, with
-``o_host_rx_tuser[0]`` on its last beat, and is counted in both RX_BAD_FCS and
-RX_HOST_FRAMES. Software discards it. A good segment is processed in arrival
+is known, so a host frame with the mark reaches the host stream with
+``o_host_rx_tuser[0]`` on its last beat (unless it is cut) and is counted in
+both RX_BAD_FCS and RX_HOST_FRAMES. Software discards it. A host frame with
+the mark that is dropped for room counts in RX_BAD_FCS and RX_DROP_HOST_ROOM
+and sets IRQ_STATUS bits 2 and 3. A good segment is processed in arrival
 order, in two steps.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
@@ -1235,7 +1247,7 @@ before its BVALID is lost, and events from the BVALID cycle on are counted.
      - segments ending before their IP total length, frames over 95 beats
    * - 44
      - TX_HOST_DISCARDS
-     - host frames over 128 beats, discarded without being sent
+     - host transmit frames over 95 beats, discarded without being sent
 
 Reset
 -----
