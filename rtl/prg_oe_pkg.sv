@@ -367,6 +367,8 @@ package prg_oe_pkg;
     logic oversize;
   } rxparse_events_t;
 
+  typedef logic [HOST_RX_USER_W-1:0] host_rx_user_t;  // marks of a host frame's last beat
+
   typedef struct packed {
     logic delivered;        // in-order segment with new bytes
     logic trimmed;          // segment that started before rcv_nxt

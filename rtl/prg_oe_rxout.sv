@@ -4,37 +4,39 @@ module prg_oe_rxout
 #(
     parameter int unsigned CONNECTIONS = 8
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // DECISIONS
-    input  logic                          i_decision_valid,
-    input  rx_decision_t                  i_decision,
+    input  logic                              i_decision_valid,
+    input  rx_decision_t                      i_decision,
     // APP FIFO
-    input  logic                          i_app_fifo_valid,
-    input  logic         [    BEAT_W-1:0] i_app_fifo_data,
-    input  logic         [BEAT_BYTES_W:0] i_app_fifo_bytes,
-    input  logic                          i_app_fifo_last,
-    output logic                          o_app_fifo_pop,
-    output logic         [           1:0] o_segments_retired,
+    input  logic                              i_app_fifo_valid,
+    input  logic         [        BEAT_W-1:0] i_app_fifo_data,
+    input  logic         [    BEAT_BYTES_W:0] i_app_fifo_bytes,
+    input  logic                              i_app_fifo_last,
+    output logic                              o_app_fifo_pop,
+    output logic         [               1:0] o_segments_retired,
     // HOST FIFO
-    input  logic                          i_host_fifo_valid,
-    input  logic         [    BEAT_W-1:0] i_host_fifo_data,
-    input  logic         [BEAT_BYTES-1:0] i_host_fifo_keep,
-    input  logic                          i_host_fifo_last,
-    output logic                          o_host_fifo_pop,
+    input  logic                              i_host_fifo_valid,
+    input  logic         [        BEAT_W-1:0] i_host_fifo_data,
+    input  logic         [    BEAT_BYTES-1:0] i_host_fifo_keep,
+    input  logic                              i_host_fifo_last,
+    input  logic         [HOST_RX_USER_W-1:0] i_host_fifo_user,
+    output logic                              o_host_fifo_pop,
     // APP RECEIVE OUT
-    output logic                          o_app_tvalid,
-    input  logic                          i_app_tready,
-    output logic         [    BEAT_W-1:0] o_app_tdata,
-    output logic         [BEAT_BYTES-1:0] o_app_tkeep,
-    output logic                          o_app_tlast,
-    output logic         [APP_USER_W-1:0] o_app_tuser,
+    output logic                              o_app_tvalid,
+    input  logic                              i_app_tready,
+    output logic         [        BEAT_W-1:0] o_app_tdata,
+    output logic         [    BEAT_BYTES-1:0] o_app_tkeep,
+    output logic                              o_app_tlast,
+    output logic         [    APP_USER_W-1:0] o_app_tuser,
     // HOST RECEIVE OUT
-    output logic                          o_host_rx_tvalid,
-    input  logic                          i_host_rx_tready,
-    output logic         [    BEAT_W-1:0] o_host_rx_tdata,
-    output logic         [BEAT_BYTES-1:0] o_host_rx_tkeep,
-    output logic                          o_host_rx_tlast
+    output logic                              o_host_rx_tvalid,
+    input  logic                              i_host_rx_tready,
+    output logic         [        BEAT_W-1:0] o_host_rx_tdata,
+    output logic         [    BEAT_BYTES-1:0] o_host_rx_tkeep,
+    output logic                              o_host_rx_tlast,
+    output logic         [HOST_RX_USER_W-1:0] o_host_rx_tuser
 );
 
   localparam int unsigned SKIP_WORDS_W = PAYLOAD_LENGTH_W - BEAT_BYTES_W;
@@ -48,9 +50,10 @@ module prg_oe_rxout
   } app_beat_t;
 
   typedef struct packed {
-    logic [BEAT_W-1:0]     data;
-    logic [BEAT_BYTES-1:0] keep;
-    logic                  last;
+    logic [BEAT_W-1:0]         data;
+    logic [BEAT_BYTES-1:0]     keep;
+    logic                      last;
+    logic [HOST_RX_USER_W-1:0] user;
   } host_beat_t;
 
   // Progress through one stored segment
@@ -303,6 +306,7 @@ module prg_oe_rxout
   assign host_in.data    = i_host_fifo_data;
   assign host_in.keep    = i_host_fifo_keep;
   assign host_in.last    = i_host_fifo_last;
+  assign host_in.user    = i_host_fifo_user;
   assign o_host_fifo_pop = i_host_fifo_valid && !host_full;
 
   prg_fifo #(
@@ -324,6 +328,7 @@ module prg_oe_rxout
   assign o_host_rx_tdata  = host_out.data;
   assign o_host_rx_tkeep  = host_out.keep;
   assign o_host_rx_tlast  = host_out.last;
+  assign o_host_rx_tuser  = host_out.user;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -341,8 +346,17 @@ module prg_oe_rxout
   host_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       host_stall |=> o_host_rx_tvalid && $stable(
-      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast}
+      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast, o_host_rx_tuser}
   ));
+
+  host_marks_only_on_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_rx_tvalid && !o_host_rx_tlast |-> o_host_rx_tuser == '0);
+
+  host_cut_frame_without_fcs_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_host_rx_tvalid && o_host_rx_tuser[HOST_RX_USER_CUT]
+      |-> !o_host_rx_tuser[HOST_RX_USER_BAD_FCS]);
 
   app_keep_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,37 +4,38 @@ module prg_oe_rxparse
 #(
     parameter int unsigned CONNECTIONS = 8
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // MAC RECEIVE IN
-    input  logic                              i_mac_rx_tvalid,
-    input  logic            [     BEAT_W-1:0] i_mac_rx_tdata,
-    input  logic            [ BEAT_BYTES-1:0] i_mac_rx_tkeep,
-    input  logic                              i_mac_rx_tlast,
-    input  logic                              i_mac_rx_tuser,
+    input  logic                                 i_mac_rx_tvalid,
+    input  logic            [        BEAT_W-1:0] i_mac_rx_tdata,
+    input  logic            [    BEAT_BYTES-1:0] i_mac_rx_tkeep,
+    input  logic                                 i_mac_rx_tlast,
+    input  logic                                 i_mac_rx_tuser,
     // LOCAL ADDRESSES AND CONNECTIONS
-    input  logic            [           47:0] i_local_mac,
-    input  logic            [           31:0] i_local_ip,
-    input  conn_setup_t                       i_conn_setup      [CONNECTIONS],
-    input  logic            [CONNECTIONS-1:0] i_conn_open,
-    input  logic            [CONNECTIONS-1:0] i_close,
+    input  logic            [              47:0] i_local_mac,
+    input  logic            [              31:0] i_local_ip,
+    input  conn_setup_t                          i_conn_setup      [CONNECTIONS],
+    input  logic            [   CONNECTIONS-1:0] i_conn_open,
+    input  logic            [   CONNECTIONS-1:0] i_close,
     // SEGMENT SUMMARY
-    output logic                              o_summary_valid,
-    output seg_summary_t                      o_summary,
+    output logic                                 o_summary_valid,
+    output seg_summary_t                         o_summary,
     // APP FIFO
-    output logic                              o_app_fifo_valid,
-    output logic            [     BEAT_W-1:0] o_app_fifo_data,
-    output logic            [ BEAT_BYTES_W:0] o_app_fifo_bytes,
-    output logic                              o_app_fifo_last,
-    input  logic                              i_app_fifo_pop,
-    input  logic            [            1:0] i_segments_retired,
+    output logic                                 o_app_fifo_valid,
+    output logic            [        BEAT_W-1:0] o_app_fifo_data,
+    output logic            [    BEAT_BYTES_W:0] o_app_fifo_bytes,
+    output logic                                 o_app_fifo_last,
+    input  logic                                 i_app_fifo_pop,
+    input  logic            [               1:0] i_segments_retired,
     // HOST FIFO
-    output logic                              o_host_fifo_valid,
-    output logic            [     BEAT_W-1:0] o_host_fifo_data,
-    output logic            [ BEAT_BYTES-1:0] o_host_fifo_keep,
-    output logic                              o_host_fifo_last,
-    input  logic                              i_host_fifo_pop,
-    output rxparse_events_t                   o_events
+    output logic                                 o_host_fifo_valid,
+    output logic            [        BEAT_W-1:0] o_host_fifo_data,
+    output logic            [    BEAT_BYTES-1:0] o_host_fifo_keep,
+    output logic                                 o_host_fifo_last,
+    output logic            [HOST_RX_USER_W-1:0] o_host_fifo_user,
+    input  logic                                 i_host_fifo_pop,
+    output rxparse_events_t                      o_events
 );
 
   localparam int unsigned CONN_INDEX_W = (CONNECTIONS > 1) ? $clog2(CONNECTIONS) : 1;
@@ -86,9 +87,10 @@ module prg_oe_rxparse
   } app_word_t;
 
   typedef struct packed {
-    logic [BEAT_W-1:0]     data;
-    logic [BEAT_BYTES-1:0] keep;
-    logic                  last;
+    logic [BEAT_W-1:0]         data;
+    logic [BEAT_BYTES-1:0]     keep;
+    logic                      last;
+    logic [HOST_RX_USER_W-1:0] user;  // marks of the last word
   } host_word_t;
 
   // FIELD ACCESS
@@ -609,7 +611,7 @@ module prg_oe_rxparse
   // a host frame is committed there and from then on beat by beat, so the host stream can
   // start before the frame ends, and a segment's three beats are rewound in the next cycle.
   // A three-beat segment rewinds at its last beat instead, because the next frame may follow.
-  // A frame longer than the largest frame is cut, its last kept beat marked last.
+  // A frame longer than the largest frame is cut, its last kept beat marked last and cut.
   logic                               host_open_r;  // room at the first beat and not a segment
   logic                               host_open;
   logic       [HOST_WORD_COUNT_W-1:0] host_words_r;
@@ -621,6 +623,7 @@ module prg_oe_rxparse
   logic                               host_rewind_r;
   logic                               host_rewind;
   logic                               host_end;
+  logic                               host_cut;
   host_word_t                         host_write_word;
   host_word_t                         host_head;
   logic       [     HOST_COUNT_W-1:0] host_used;
@@ -642,9 +645,16 @@ module prg_oe_rxparse
     end
   end
 
-  assign host_write_word.data = s1_data_r;
-  assign host_write_word.keep = s1_keep_r;
-  assign host_write_word.last = s1_last_r || 32'(host_words) == FRAME_WORDS - 1;
+  assign host_cut = !s1_last_r && 32'(host_words) == FRAME_WORDS - 1;
+
+  always_comb begin
+    host_write_word.data = s1_data_r;
+    host_write_word.keep = s1_keep_r;
+    host_write_word.last = s1_last_r || host_cut;
+    host_write_word.user = '0;
+    host_write_word.user[HOST_RX_USER_BAD_FCS] = s1_last_r && s1_user_r;
+    host_write_word.user[HOST_RX_USER_CUT] = host_cut;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -682,6 +692,7 @@ module prg_oe_rxparse
   assign o_host_fifo_data = host_head.data;
   assign o_host_fifo_keep = host_head.keep;
   assign o_host_fifo_last = host_head.last;
+  assign o_host_fifo_user = host_head.user;
 
   // EVENT COUNTS
   rxparse_events_t events_nxt;

@@ -5,73 +5,74 @@ module prg_oe_top
     parameter int unsigned CONNECTIONS = 8,
     parameter int unsigned SEND_BUFFER = 4096
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // MESSAGE IN
-    input  logic                   i_msg_tvalid,
-    output logic                   o_msg_tready,
-    input  logic [     BEAT_W-1:0] i_msg_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_msg_tkeep,
-    input  logic                   i_msg_tlast,
-    input  logic [ MSG_USER_W-1:0] i_msg_tuser,
+    input  logic                      i_msg_tvalid,
+    output logic                      o_msg_tready,
+    input  logic [        BEAT_W-1:0] i_msg_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_msg_tkeep,
+    input  logic                      i_msg_tlast,
+    input  logic [    MSG_USER_W-1:0] i_msg_tuser,
     // VERDICT IN
-    input  logic                   i_verdict_valid,
-    output logic                   o_verdict_ready,
-    input  logic                   i_verdict_pass,
+    input  logic                      i_verdict_valid,
+    output logic                      o_verdict_ready,
+    input  logic                      i_verdict_pass,
     // CONNECTION READY
-    output logic [CONNECTIONS-1:0] o_conn_ready,
+    output logic [   CONNECTIONS-1:0] o_conn_ready,
     // APP RECEIVE OUT
-    output logic                   o_app_tvalid,
-    input  logic                   i_app_tready,
-    output logic [     BEAT_W-1:0] o_app_tdata,
-    output logic [ BEAT_BYTES-1:0] o_app_tkeep,
-    output logic                   o_app_tlast,
-    output logic [ APP_USER_W-1:0] o_app_tuser,
+    output logic                      o_app_tvalid,
+    input  logic                      i_app_tready,
+    output logic [        BEAT_W-1:0] o_app_tdata,
+    output logic [    BEAT_BYTES-1:0] o_app_tkeep,
+    output logic                      o_app_tlast,
+    output logic [    APP_USER_W-1:0] o_app_tuser,
     // MAC TRANSMIT OUT
-    output logic                   o_mac_tx_tvalid,
-    input  logic                   i_mac_tx_tready,
-    output logic [     BEAT_W-1:0] o_mac_tx_tdata,
-    output logic [ BEAT_BYTES-1:0] o_mac_tx_tkeep,
-    output logic                   o_mac_tx_tlast,
-    output logic                   o_mac_tx_tuser,
+    output logic                      o_mac_tx_tvalid,
+    input  logic                      i_mac_tx_tready,
+    output logic [        BEAT_W-1:0] o_mac_tx_tdata,
+    output logic [    BEAT_BYTES-1:0] o_mac_tx_tkeep,
+    output logic                      o_mac_tx_tlast,
+    output logic                      o_mac_tx_tuser,
     // MAC RECEIVE IN
-    input  logic                   i_mac_rx_tvalid,
-    input  logic [     BEAT_W-1:0] i_mac_rx_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_mac_rx_tkeep,
-    input  logic                   i_mac_rx_tlast,
-    input  logic                   i_mac_rx_tuser,
+    input  logic                      i_mac_rx_tvalid,
+    input  logic [        BEAT_W-1:0] i_mac_rx_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_mac_rx_tkeep,
+    input  logic                      i_mac_rx_tlast,
+    input  logic                      i_mac_rx_tuser,
     // HOST TRANSMIT IN
-    input  logic                   i_host_tx_tvalid,
-    output logic                   o_host_tx_tready,
-    input  logic [     BEAT_W-1:0] i_host_tx_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_host_tx_tkeep,
-    input  logic                   i_host_tx_tlast,
+    input  logic                      i_host_tx_tvalid,
+    output logic                      o_host_tx_tready,
+    input  logic [        BEAT_W-1:0] i_host_tx_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_host_tx_tkeep,
+    input  logic                      i_host_tx_tlast,
     // HOST RECEIVE OUT
-    output logic                   o_host_rx_tvalid,
-    input  logic                   i_host_rx_tready,
-    output logic [     BEAT_W-1:0] o_host_rx_tdata,
-    output logic [ BEAT_BYTES-1:0] o_host_rx_tkeep,
-    output logic                   o_host_rx_tlast,
+    output logic                      o_host_rx_tvalid,
+    input  logic                      i_host_rx_tready,
+    output logic [        BEAT_W-1:0] o_host_rx_tdata,
+    output logic [    BEAT_BYTES-1:0] o_host_rx_tkeep,
+    output logic                      o_host_rx_tlast,
+    output logic [HOST_RX_USER_W-1:0] o_host_rx_tuser,
     // CSR
-    input  logic                   i_csr_awvalid,
-    output logic                   o_csr_awready,
-    input  logic [ CSR_ADDR_W-1:0] i_csr_awaddr,
-    input  logic                   i_csr_wvalid,
-    output logic                   o_csr_wready,
-    input  logic [ CSR_DATA_W-1:0] i_csr_wdata,
-    input  logic [            3:0] i_csr_wstrb,
-    output logic                   o_csr_bvalid,
-    input  logic                   i_csr_bready,
-    output logic [            1:0] o_csr_bresp,
-    input  logic                   i_csr_arvalid,
-    output logic                   o_csr_arready,
-    input  logic [ CSR_ADDR_W-1:0] i_csr_araddr,
-    output logic                   o_csr_rvalid,
-    input  logic                   i_csr_rready,
-    output logic [ CSR_DATA_W-1:0] o_csr_rdata,
-    output logic [            1:0] o_csr_rresp,
+    input  logic                      i_csr_awvalid,
+    output logic                      o_csr_awready,
+    input  logic [    CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic                      i_csr_wvalid,
+    output logic                      o_csr_wready,
+    input  logic [    CSR_DATA_W-1:0] i_csr_wdata,
+    input  logic [               3:0] i_csr_wstrb,
+    output logic                      o_csr_bvalid,
+    input  logic                      i_csr_bready,
+    output logic [               1:0] o_csr_bresp,
+    input  logic                      i_csr_arvalid,
+    output logic                      o_csr_arready,
+    input  logic [    CSR_ADDR_W-1:0] i_csr_araddr,
+    output logic                      o_csr_rvalid,
+    input  logic                      i_csr_rready,
+    output logic [    CSR_DATA_W-1:0] o_csr_rdata,
+    output logic [               1:0] o_csr_rresp,
     // INTERRUPT
-    output logic                   o_irq
+    output logic                      o_irq
 );
 
   // PARAMETER CHECKS
@@ -159,6 +160,7 @@ module prg_oe_top
   logic            [       BEAT_W-1:0] host_fifo_data;
   logic            [   BEAT_BYTES-1:0] host_fifo_keep;
   logic                                host_fifo_last;
+  host_rx_user_t                       host_fifo_user;
   logic                                host_fifo_pop;
 
   // Event counts
@@ -350,6 +352,7 @@ module prg_oe_top
       .o_host_fifo_data  (host_fifo_data),
       .o_host_fifo_keep  (host_fifo_keep),
       .o_host_fifo_last  (host_fifo_last),
+      .o_host_fifo_user  (host_fifo_user),
       .i_host_fifo_pop   (host_fifo_pop),
       .o_events          (rxparse_events)
   );
@@ -371,6 +374,7 @@ module prg_oe_top
       .i_host_fifo_data  (host_fifo_data),
       .i_host_fifo_keep  (host_fifo_keep),
       .i_host_fifo_last  (host_fifo_last),
+      .i_host_fifo_user  (host_fifo_user),
       .o_host_fifo_pop   (host_fifo_pop),
       .o_app_tvalid      (o_app_tvalid),
       .i_app_tready      (i_app_tready),
@@ -382,7 +386,8 @@ module prg_oe_top
       .i_host_rx_tready  (i_host_rx_tready),
       .o_host_rx_tdata   (o_host_rx_tdata),
       .o_host_rx_tkeep   (o_host_rx_tkeep),
-      .o_host_rx_tlast   (o_host_rx_tlast)
+      .o_host_rx_tlast   (o_host_rx_tlast),
+      .o_host_rx_tuser   (o_host_rx_tuser)
   );
 
   // CONNECTION STATE
@@ -479,7 +484,7 @@ module prg_oe_top
   host_rx_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_host_rx_tvalid && !i_host_rx_tready |=> o_host_rx_tvalid && $stable(
-      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast}
+      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast, o_host_rx_tuser}
   ));
 
   no_ready_in_reset :

@@ -36,6 +36,7 @@ module prg_oe_rxpath_tb
     output logic            [             BEAT_W-1:0] o_host_rx_tdata,
     output logic            [         BEAT_BYTES-1:0] o_host_rx_tkeep,
     output logic                                      o_host_rx_tlast,
+    output host_rx_user_t                             o_host_rx_tuser,
     output rxparse_events_t                           o_events
 );
 
@@ -46,17 +47,18 @@ module prg_oe_rxpath_tb
     assign conn_setup[conn] = i_conn_setup[conn*SETUP_W+:SETUP_W];
   end
 
-  logic                  app_fifo_valid;
-  logic [    BEAT_W-1:0] app_fifo_data;
-  logic [BEAT_BYTES_W:0] app_fifo_bytes;
-  logic                  app_fifo_last;
-  logic                  app_fifo_pop;
-  logic [           1:0] segments_retired;
-  logic                  host_fifo_valid;
-  logic [    BEAT_W-1:0] host_fifo_data;
-  logic [BEAT_BYTES-1:0] host_fifo_keep;
-  logic                  host_fifo_last;
-  logic                  host_fifo_pop;
+  logic                           app_fifo_valid;
+  logic          [    BEAT_W-1:0] app_fifo_data;
+  logic          [BEAT_BYTES_W:0] app_fifo_bytes;
+  logic                           app_fifo_last;
+  logic                           app_fifo_pop;
+  logic          [           1:0] segments_retired;
+  logic                           host_fifo_valid;
+  logic          [    BEAT_W-1:0] host_fifo_data;
+  logic          [BEAT_BYTES-1:0] host_fifo_keep;
+  logic                           host_fifo_last;
+  host_rx_user_t                  host_fifo_user;
+  logic                           host_fifo_pop;
 
   // UNITS UNDER TEST
   prg_oe_rxparse #(
@@ -86,6 +88,7 @@ module prg_oe_rxpath_tb
       .o_host_fifo_data  (host_fifo_data),
       .o_host_fifo_keep  (host_fifo_keep),
       .o_host_fifo_last  (host_fifo_last),
+      .o_host_fifo_user  (host_fifo_user),
       .i_host_fifo_pop   (host_fifo_pop),
       .o_events          (o_events)
   );
@@ -107,6 +110,7 @@ module prg_oe_rxpath_tb
       .i_host_fifo_data  (host_fifo_data),
       .i_host_fifo_keep  (host_fifo_keep),
       .i_host_fifo_last  (host_fifo_last),
+      .i_host_fifo_user  (host_fifo_user),
       .o_host_fifo_pop   (host_fifo_pop),
       .o_app_tvalid      (o_app_tvalid),
       .i_app_tready      (i_app_tready),
@@ -118,7 +122,8 @@ module prg_oe_rxpath_tb
       .i_host_rx_tready  (i_host_rx_tready),
       .o_host_rx_tdata   (o_host_rx_tdata),
       .o_host_rx_tkeep   (o_host_rx_tkeep),
-      .o_host_rx_tlast   (o_host_rx_tlast)
+      .o_host_rx_tlast   (o_host_rx_tlast),
+      .o_host_rx_tuser   (o_host_rx_tuser)
   );
 
   // ASSERTIONS

@@ -11,7 +11,7 @@ RTL = ["prg_oe_pkg.sv", "prg_fifo.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.s
        "prg_oe_rxparse.sv", "prg_oe_rxout.sv"]
 TOP = "prg_oe_rxpath_tb"
 TESTS = ["mixed_traffic", "latency", "trims_and_ranges", "gaps_and_stalls", "app_fifo_full", "host_fifo_full",
-         "reset_mid_traffic", "receive_errors"]
+         "reset_mid_traffic", "receive_errors", "host_marks"]
 # Every test runs at the default size; the smallest and largest table run the mixed traffic and the receive errors
 CONFIGS = {
     "default": dict(CONNECTIONS=8, tests=TESTS),

@@ -15,6 +15,9 @@ MAX_PAYLOAD = MAX_FRAME_BYTES - 54
 MIN_FRAME_BYTES = 60
 CONN_W = 5
 PAYLOAD_LENGTH_W = 11
+# Host receive tuser bits on the last beat of a frame
+HOST_USER_BAD_FCS = 1 << 0
+HOST_USER_CUT = 1 << 1
 
 
 class Layout:
@@ -264,6 +267,14 @@ def short_segment(frame):
 def expected_host_bytes(data):
     """A host frame is forwarded whole, cut after the largest frame's beat count."""
     return data[: FRAME_WORDS * BEAT_BYTES]
+
+
+def expected_host_user(frame):
+    """tuser of a host frame's last beat. A cut frame carries the cut mark alone, because its FCS mark
+    comes after its last host beat."""
+    if oversize(frame.data):
+        return HOST_USER_CUT
+    return HOST_USER_BAD_FCS if frame.bad_fcs else 0
 
 
 # FRAME BUILDING WITH SCAPY

@@ -15,6 +15,8 @@ from rxpath_model import (
     EVENTS,
     FRAME_WORDS,
     HOST_FIFO_WORDS,
+    HOST_USER_BAD_FCS,
+    HOST_USER_CUT,
     MAX_PAYLOAD,
     SUMMARY,
     Frame,
@@ -24,6 +26,7 @@ from rxpath_model import (
     RoomModel,
     annotate,
     expected_host_bytes,
+    expected_host_user,
     make_config,
     oversize,
     oversize_pad,
@@ -407,7 +410,8 @@ class RxBench:
         data = int(dut.o_host_rx_tdata.value).to_bytes(BEAT_BYTES, "little")
         keep = int(dut.o_host_rx_tkeep.value)
         last = int(dut.o_host_rx_tlast.value)
-        self.host_beats.append((data, keep, last))
+        user = int(dut.o_host_rx_tuser.value)
+        self.host_beats.append((data, keep, last, user))
         if last:
             beats, self.host_beats = self.host_beats, []
             if self.expected_host:
@@ -420,17 +424,27 @@ class RxBench:
 
     def compare_host(self, frame, beats):
         expected = expected_host_bytes(frame.data)
+        expected_user = expected_host_user(frame)
         seen = b""
-        for index, (chunk, beat_keep, _) in enumerate(beats):
+        for index, (chunk, beat_keep, last, user) in enumerate(beats):
             count = bin(beat_keep).count("1")
             want = min(BEAT_BYTES, len(expected) - BEAT_BYTES * index)
             self.checker.expect(beat_keep == (1 << max(want, 0)) - 1,
                                 f"cycle {self.cycle}: host frame {frame.serial} beat {index} tkeep "
                                 f"{beat_keep:#06x}, expected {want} bytes")
+            want_user = expected_user if last else 0
+            self.checker.expect(user == want_user, f"cycle {self.cycle}: host frame {frame.serial} ({frame.kind}) "
+                                f"beat {index} of {len(beats)} tuser {user:#x}, expected {want_user:#x}")
             seen += chunk[:count]
         self.checker.expect(seen == expected, f"cycle {self.cycle}: host frame {frame.serial} ({frame.kind}) "
                             f"{len(seen)} bytes differ from the {len(expected)} expected")
         self.stats["host frames"] += 1
+        if expected_user & HOST_USER_BAD_FCS:
+            self.stats["host frames with the FCS mark"] += 1
+        if expected_user & HOST_USER_CUT:
+            self.stats["host frames cut"] += 1
+            if frame.bad_fcs:
+                self.stats["host frames cut with the FCS mark"] += 1
 
     def finish(self):
         self.checker.expect(not self.pending_summaries, f"{len(self.pending_summaries)} summaries missing")
@@ -688,4 +702,65 @@ async def receive_errors(dut):
     for name in ("truncated", "oversize"):
         bench.checker.expect(bench.events[name] >= directed[name] > 0,
                              f"{bench.events[name]} {name} events for {directed[name]} directed frames")
+    bench.finish()
+
+
+@cocotb.test()
+async def host_marks(dut):
+    """Host frames with and without the FCS mark, cut after 95 beats or exactly 95 beats long, back to back,
+    between marked segments and under stalls: tuser carries the marks on the last beat and is zero elsewhere."""
+    bench = RxBench(dut, test_rng("host_marks"), connections_from_env())
+    await bench.start()
+    rng = bench.rng
+    maker = bench.maker
+    open_peers = [peer for peer in bench.peers if peer.conn.open]
+    limit = FRAME_WORDS * BEAT_BYTES
+
+    def host_frame(size, bad_fcs):
+        frame = maker.ipv6_like(size - 14)
+        frame.bad_fcs = bad_fcs
+        frame.kind = "host_marks"
+        return frame
+
+    def runt(size, bad_fcs):
+        maker.serial += 1
+        return Frame(data=bytes(rng.getrandbits(8) for _ in range(size)), bad_fcs=bad_fcs, kind="runt",
+                     serial=maker.serial)
+
+    def segment(bad_fcs):
+        peer = rng.choice(open_peers)
+        length = rng.randint(0, 400)
+        frame = maker.segment(peer.conn, peer.next, peer.payload(peer.next, length), flags="PA",
+                              bad_fcs=bad_fcs)
+        if not bad_fcs:
+            peer.next = (peer.next + length) & 0xFFFFFFFF
+        return frame
+
+    sizes = [60, 64, 65, 100, 512, limit - 16, limit - 1, limit, limit + 1, limit + 16, limit + 17, limit + 300]
+
+    # Back to back with the host stream ready, every size with and without the mark, marks alternating
+    frames = [host_frame(size, bad_fcs) for size in sizes for bad_fcs in (False, True)]
+    frames += [runt(size, bad_fcs) for size in (1, 15, 16, 17, 32) for bad_fcs in (False, True)]
+    rng.shuffle(frames)
+    frames += [host_frame(rng.choice(sizes), index % 2 == 1) for index in range(12)]
+    for frame in frames:
+        bench.queue_frame(frame)
+    await bench.run()
+
+    # Host frames between segments that carry the FCS mark, whose marks must not reach the host stream
+    for _ in range(40):
+        bench.queue_frame(segment(bad_fcs=rng.random() < 0.6))
+        bench.queue_frame(host_frame(rng.choice(sizes), rng.random() < 0.3))
+    await bench.run()
+
+    # Gaps inside frames and a stalling host stream; the held beat's tuser must not change
+    bench.host_ready = lambda cycle: rng.random() < 0.4
+    bench.host_room_mode = "follow"
+    for _ in range(40):
+        bench.queue_frame(host_frame(rng.choice(sizes), rng.random() < 0.5), gap=0.2)
+    await bench.run()
+
+    for name, least in (("host frames with the FCS mark", 20), ("host frames cut", 10),
+                        ("host frames cut with the FCS mark", 3)):
+        bench.checker.expect(bench.stats[name] >= least, f"{bench.stats[name]} {name}, expected at least {least}")
     bench.finish()
