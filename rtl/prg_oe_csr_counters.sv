@@ -108,6 +108,7 @@ module prg_oe_csr_counters
     counter_event[int'(COUNT_RX_FINS)]           = i_conn_events.fin;
     counter_event[int'(COUNT_RX_TRUNCATED)]      = i_rxparse_events.truncated;
     counter_event[int'(COUNT_RX_OVERSIZE)]       = i_rxparse_events.oversize;
+    counter_event[int'(COUNT_TX_HOST_DISCARDS)]  = i_txframe_events.host_discard;
   end
 
   // The send buffer reports released and discarded messages as counts

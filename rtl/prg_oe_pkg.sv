@@ -353,6 +353,7 @@ package prg_oe_pkg;
     logic aborted_frame;
     logic retransmit_frame;
     logic probe_frame;
+    logic host_discard;  // host frame over the buffer, at its last beat
   } txframe_events_t;
 
   typedef struct packed {

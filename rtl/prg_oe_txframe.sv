@@ -580,6 +580,8 @@ module prg_oe_txframe
   end
 
   // HOST FRAMES
+  logic host_discard;
+
   prg_oe_txframe_host u_host (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -588,6 +590,7 @@ module prg_oe_txframe
       .i_host_tx_tdata (i_host_tx_tdata),
       .i_host_tx_tkeep (i_host_tx_tkeep),
       .i_host_tx_tlast (i_host_tx_tlast),
+      .o_discard       (host_discard),
       .o_pending       (o_host_pending),
       .o_last_beat     (host_last_beat),
       .i_take          (accept && grant_host),
@@ -598,7 +601,8 @@ module prg_oe_txframe
   );
 
   // MAC OUTPUT
-  frame_done_t frame_report;
+  frame_done_t     frame_report;
+  txframe_events_t frame_events;
 
   always_comb begin
     frame_report            = '0;
@@ -638,8 +642,14 @@ module prg_oe_txframe
       .o_mac_tx_tuser    (o_mac_tx_tuser),
       .o_frame_done_valid(o_frame_done_valid),
       .o_frame_done      (o_frame_done),
-      .o_events          (o_events)
+      .o_events          (frame_events)
   );
+
+  // The output stage leaves the discard bit clear, and the host buffer reports it from a register
+  always_comb begin
+    o_events              = frame_events;
+    o_events.host_discard = host_discard;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -14,6 +14,7 @@ module prg_oe_txframe_host
     input  logic [    BEAT_W-1:0] i_host_tx_tdata,
     input  logic [BEAT_BYTES-1:0] i_host_tx_tkeep,
     input  logic                  i_host_tx_tlast,
+    output logic                  o_discard,         // a frame over the buffer ended
     // FRAMES
     output logic                  o_pending,
     output logic [    ADDR_W-1:0] o_last_beat,       // of the oldest frame not yet taken
@@ -38,6 +39,7 @@ module prg_oe_txframe_host
   logic [         ADDR_W:0] used_r;  // words between the read and write pointers
   logic [         ADDR_W:0] frame_words_r;
   logic                     discard_r;
+  logic                     discard_end_r;
   logic                     ready_r;
 
   logic                     beat_in;
@@ -111,6 +113,7 @@ module prg_oe_txframe_host
       used_r        <= '0;
       frame_words_r <= '0;
       discard_r     <= 1'b0;
+      discard_end_r <= 1'b0;
       ready_r       <= 1'b1;
       o_pending     <= 1'b0;
     end else begin
@@ -120,11 +123,14 @@ module prg_oe_txframe_host
       used_r <= used_nxt;
       frame_words_r <= frame_words_nxt;
       discard_r <= discard_nxt;
+      discard_end_r <= beat_in && i_host_tx_tlast && (discard_r || drop);
       ready_r <= discard_nxt || frame_full_nxt || (!buffer_full_nxt && !frames_full_nxt);
       o_pending     <= commit || frame_count > FRAME_COUNT_W'(1)
           || (frame_count == FRAME_COUNT_W'(1) && !i_take);
     end
   end
+
+  assign o_discard = discard_end_r;
 
   // FRAME LENGTHS
   logic frames_empty;
@@ -223,6 +229,13 @@ module prg_oe_txframe_host
   buffer_never_overruns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       used_r <= (ADDR_W + 1)'(WORDS) && PTR_W'(write_ptr_r - read_ptr_r) == PTR_W'(used_r));
+
+  discard_gives_words_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_end_r |-> write_ptr_r == commit_ptr_r && frame_words_r == '0 && !discard_r);
+
+  frame_within_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_words_r <= (ADDR_W + 1)'(WORDS));
 
   committed_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -150,6 +150,7 @@ class TxframeBench:
         self.host_commits = 0
         self.host_takes = 0
         self.host_granted = 0
+        self.discard_due = set()      # cycles of the discard event of a host frame over the buffer
 
     def drive_idle(self):
         dut = self.dut
@@ -648,6 +649,12 @@ class TxframeBench:
         dut = self.dut
         valid = bool(dut.o_frame_done_valid.value)
         events = EVENTS.unpack(int(dut.o_events.value))
+        # The discard of a host frame over the buffer is counted one cycle after its last beat
+        discard = events.pop("host_discard")
+        discard_due = cycle in self.discard_due
+        self.discard_due.discard(cycle)
+        self.expect(discard == discard_due, f"host discard event {discard}, expected {int(discard_due)}")
+        self.stats["host discard events"] += discard
         due = self.done_due if self.done_due is not None and self.done_due[0] == cycle else None
         self.expect(valid == (due is not None), f"o_frame_done_valid {int(valid)}, expected {int(due is not None)}")
         if due is None:
@@ -729,6 +736,7 @@ class TxframeBench:
                 self.host_commits += 1
             else:
                 self.stats["host frames refused as too long"] += 1
+                self.discard_due.add(cycle + 1)
 
     # PHASES
     async def run(self, cycles=None, until_idle=True):
@@ -944,6 +952,19 @@ async def host_frames(dut):
     await bench.run()
     assert bench.stats["host frames"] == sent + 20, f"{bench.stats['host frames']} host frames of {sent + 20}"
     bench.require("host frames refused as too long", "host beats held", "host beats held with 8 frames buffered")
+    assert bench.stats["host discard events"] == 3, f"{bench.stats['host discard events']} discard events of 3"
+
+    # Frames over the buffer back to back with short ones and with each other, the host stream never idle
+    lengths = [129, 1, 300, 2, 129, 129, 5, 128, 130, 1]
+    for beats in lengths:
+        bench.host_frames.append(bench.host_frame(beats))
+    kept = sum(1 for beats in lengths if beats <= HOST_TX_WORDS)
+    bench.use([bench.new_host_grant() for _ in range(kept)])
+    await bench.run()
+    discards = 3 + sum(1 for beats in lengths if beats > HOST_TX_WORDS)
+    assert bench.stats["host discard events"] == discards, \
+        f"{bench.stats['host discard events']} discard events of {discards}"
+    assert bench.stats["host frames"] == sent + 20 + kept, f"{bench.stats['host frames']} host frames"
     bench.finish()
 
 

@@ -82,7 +82,7 @@ CONN_SETUP = Layout(
     ("rcv_window", 16),
 )
 EVENTS = Layout(("message_frame", 1), ("ack_frame", 1), ("host_frame", 1), ("aborted_frame", 1),
-                ("retransmit_frame", 1), ("probe_frame", 1))
+                ("retransmit_frame", 1), ("probe_frame", 1), ("host_discard", 1))
 EVENT_OF_KIND = {0: "message_frame", 1: "ack_frame", 2: "host_frame", 3: "retransmit_frame", 4: "probe_frame"}
 
 
