@@ -139,6 +139,8 @@
 #define PRG_OE_STATE_PROBE_MASK            0x00000800u
 #define PRG_OE_STATE_DUP_COUNT_SHIFT       12u
 #define PRG_OE_STATE_DUP_COUNT_MASK        0x00003000u
+#define PRG_OE_STATE_ACK_OWED_SHIFT        14u
+#define PRG_OE_STATE_ACK_OWED_MASK         0x00004000u
 #define PRG_OE_STATE_RETRIES_SHIFT         16u
 #define PRG_OE_STATE_RETRIES_MASK          0x000F0000u
 #define PRG_OE_STATE_BACKOFF_SHIFT         20u
@@ -216,6 +218,7 @@
 #define PRG_OE_COUNT_RX_FINS               41u
 #define PRG_OE_COUNT_RX_TRUNCATED          42u
 #define PRG_OE_COUNT_RX_OVERSIZE           43u
-#define PRG_OE_COUNTERS                    44u
+#define PRG_OE_COUNT_TX_HOST_DISCARDS      44u
+#define PRG_OE_COUNTERS                    45u
 
 #endif /* PRG_OE_REGS_H */
