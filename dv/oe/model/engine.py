@@ -33,6 +33,8 @@ from .registers import (
     DESCRIPTORS,
     GLOBAL_MASKS,
     GLOBAL_RESET,
+    HOST_RX_BAD_FCS,
+    HOST_RX_CUT,
     HOST_RX_FIFO_WORDS,
     HOST_TX_BEATS,
     ID_VALUE,
@@ -49,6 +51,7 @@ from .registers import (
     DISCARD_COUNTERS,
     IRQ_MASK,
     MAX_TIMEOUT_TICKS,
+    STATE_ACK_OWED,
     STATE_BACKOFF_SHIFT,
     STATE_DUP_SHIFT,
     STATE_FIELDS,
@@ -250,6 +253,8 @@ class Connection:
         self.previous_go_back = ([], 0, -1)  # what was left of the go-back before, its start, and its last cycle
         self.fast_cycles = (0, 0)  # cycles of the duplicate ACK that asked for the fast retransmission
         self.ack_stop = (-100, -100)  # cycles of the last ACK that found nothing outstanding
+        self.owed = PENDING_CLEAR  # ACK owed after an aborted frame, sure or undecided
+        self.owed_end = None  # last cycle of the aborted frame that made it owed
 
     @property
     def endpoints(self):
@@ -334,6 +339,7 @@ class Connection:
             word |= int(self.go_back_active) << 10
             word |= int(self.probe_wanted()) << 11
             word |= self.dup_count << STATE_DUP_SHIFT
+            word |= STATE_ACK_OWED if self.owed == PENDING_SET else 0
             word |= (self.retries & 0xF) << STATE_RETRIES_SHIFT
             word |= (self.backoff & 0xF) << STATE_BACKOFF_SHIFT
         return word
@@ -357,12 +363,13 @@ class StoredSegment:
 
 
 class ExpectedPacket:
-    def __init__(self, conn, data, last_cycle, stored, optional=False):
+    def __init__(self, conn, data, last_cycle, stored, optional=False, mark=0):
         self.conn = conn
         self.data = bytes(data)
         self.last_cycle = last_cycle
         self.stored = stored
         self.optional = optional
+        self.mark = mark  # host receive tuser on the last beat
 
 
 class HostFrame:
@@ -857,6 +864,8 @@ class EngineModel:
                 mask &= ~STATE_GO_BACK
             if conn.recover is None or ConnReg.RECOVER in conn.loose:
                 mask &= ~STATE_GO_BACK
+            if conn.owed == PENDING_MAYBE:
+                mask &= ~STATE_ACK_OWED
             exact = settled and ConnReg.STATE not in conn.loose
             return conn.state_word(), Resp.OKAY, Check(mask=mask) if exact else False
         if reg == ConnReg.TIMER:
@@ -1247,6 +1256,7 @@ class EngineModel:
         """A host frame whose last beat entered on the host transmit input in this cycle."""
         self.active()
         if beats(len(data)) > HOST_TX_BEATS:
+            self.count(Counter.TX_HOST_DISCARDS)
             self.notify("host_tx_discarded", data)
             return
         self.host_tx.append(HostFrame(data, cycle + 1))
@@ -1425,6 +1435,7 @@ class EngineModel:
         conn.last_grant_low = max(conn.last_grant_low, low)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
+            self._clear_owed(conn)
         self.notify("tx_ack", (conn.index, segment))
 
     def _probe(self, conn, segment, data, first_cycle, end_cycle, abort):
@@ -1439,10 +1450,12 @@ class EngineModel:
             self.error(f"{what} on connection {conn.index} without a timer expiry that requested it")
         conn.probe_requests = max(0, conn.probe_requests - 1)
         conn.probe_optional = 0
+        self._check_owed_first(conn, what)
         self._check_header(conn, data, segment, (conn.snd_una - 1) & MASK32, b"", abort, what)
         self._check_ack(conn, segment, max(conn.last_grant_low, conn.probe_cycle), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
+            self._clear_owed(conn)
         self.notify("tx_probe", (conn.index, segment))
 
     def _commit_expiry(self, conn, grant_high):
@@ -1480,6 +1493,7 @@ class EngineModel:
         self._check_ack(conn, segment, max(conn.last_grant_low, asked), first_cycle, what)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
+            self._clear_owed(conn)
         self.notify("tx_retransmit", (m, segment, bool(abort), first_cycle))
 
     def _take_retransmission(self, conn, m, grant_high):
@@ -1629,6 +1643,7 @@ class EngineModel:
         self._check_header(conn, data, segment, conn.snd_gnt, payload, abort, what)
         self._check_ack(conn, segment, max(m.first_cycle, conn.last_grant_low), first_cycle, what)
         self._check_window(conn, m, first_cycle, what)
+        self._check_owed_first(conn, what)
         # The next frame of the connection is granted once this one is resolved: at its end when it was granted
         # before its verdict could be known, and not before the message's last beat otherwise.
         granted_unknown = m.spec and not m.verdict_known(first_cycle - GRANT_LEAD)
@@ -1669,6 +1684,7 @@ class EngineModel:
             self._end(m, SENT, end_cycle)
             conn.messages.remove(m)
             self._clear_pending(conn, end_cycle, segment.ack)
+            self._clear_owed(conn)
             if not conn.timer.running:
                 low, high = end_cycle, end_cycle + FRAME_LAG
                 stop_low, stop_high = conn.ack_stop
@@ -1678,6 +1694,7 @@ class EngineModel:
                 self._start_timer(conn, low, high)
             self._probe_check(conn, end_cycle, end_cycle + FRAME_LAG)
             return
+        self._set_owed(conn, end_cycle)
         if m.state == DROPPED:
             self._end(m, DISCARDED, end_cycle)
         elif m.spec and m.verdict_known(last_offer_cycle) and m.verdict is False:
@@ -1716,6 +1733,44 @@ class EngineModel:
         conn.pending_set_cycle = cycle
         conn.pending_history.set(cycle, PENDING_SET)
         self.notify("pending_set", conn.index)
+
+    # OWED ACK
+
+    def _pending_after(self, conn, cycle):
+        """The pending ACK as the engine holds it after a cycle, with a segment's lag left undecided."""
+        history = conn.pending_history
+        index = bisect.bisect_right(history.cycles, cycle + 1) - 1
+        if index < 0:
+            return PENDING_CLEAR
+        value = history.values[index]
+        if value == PENDING_SET and history.cycles[index] > cycle + 1 - RX_LAG:
+            # Set by a segment that the engine may apply after the cycle.
+            return PENDING_MAYBE
+        return value
+
+    def _set_owed(self, conn, end_cycle):
+        """An aborted frame of a live connection ended in end_cycle."""
+        after = self._pending_after(conn, end_cycle)
+        if after == PENDING_CLEAR or conn.owed == PENDING_SET:
+            return
+        conn.owed = after
+        conn.owed_end = end_cycle
+        self.notify("owed", (conn.index, after == PENDING_SET, end_cycle))
+
+    def _clear_owed(self, conn):
+        conn.owed = PENDING_CLEAR
+        conn.owed_end = None
+
+    def _check_owed_first(self, conn, what):
+        """A new message or probe must not be granted while an owed ACK of its connection is eligible."""
+        if conn.owed != PENDING_SET:
+            return
+        grant_low = max(self.grant_low, conn.last_grant_low)
+        if grant_low > conn.owed_end:
+            self.error(
+                f"{what} on connection {conn.index} granted after cycle {grant_low} while the connection owes an ACK "
+                f"since the aborted frame that ended in cycle {conn.owed_end}"
+            )
 
     # RECEIVE
 
@@ -1862,7 +1917,12 @@ class EngineModel:
                     # Classified before the close was applied, it is a segment discarded without effect.
                     self.loosen(Counter.RX_APP_SEGMENTS, above=1)
                     optional = True
-            self._rx_host(first_cycle, last_cycle, data[: OVERSIZE_BEATS * BEAT_BYTES], fcs_bad, optional)
+            # A cut frame ends before its FCS mark is known, so it carries the cut mark alone.
+            if oversize:
+                mark = HOST_RX_CUT
+            else:
+                mark = HOST_RX_BAD_FCS if fcs_bad else 0
+            self._rx_host(first_cycle, last_cycle, data[: OVERSIZE_BEATS * BEAT_BYTES], mark, optional)
             return
         self.count(Counter.RX_APP_SEGMENTS)
         self._prune(self.app_fifo)
@@ -2132,7 +2192,7 @@ class EngineModel:
         self._set_pending(conn, visible)
         self.notify("rx_fin", conn.index)
 
-    def _rx_host(self, first_cycle, last_cycle, data, fcs_bad, optional=False):
+    def _rx_host(self, first_cycle, last_cycle, data, mark, optional=False):
         self._prune(self.host_fifo)
         room = self.host_room(first_cycle)
         if room is None:
@@ -2147,7 +2207,7 @@ class EngineModel:
             return
         stored = StoredSegment(first_cycle, last_cycle, words(len(data)), words(len(data)), True)
         self.host_fifo.append(stored)
-        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=bool(fcs_bad) or optional))
+        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=optional, mark=mark))
         self.notify("rx_host", data)
 
     # RECEIVE OUTPUTS
@@ -2186,7 +2246,8 @@ class EngineModel:
                 return packet
         return None
 
-    def host_rx_frame(self, first_cycle, end_cycle, data):
+    def host_rx_frame(self, first_cycle, end_cycle, data, mark=0):
+        """A frame on the host receive stream, with the tuser of its last beat."""
         self.active()
         data = bytes(data)
         while self.host_expected and self.host_expected[0].optional and self.host_expected[0].data != data:
@@ -2200,6 +2261,8 @@ class EngineModel:
         self.count(Counter.RX_HOST_FRAMES)
         if packet.data != data:
             self.error(f"host frame of {len(data)} bytes differs from the expected frame of {len(packet.data)} bytes")
+        elif mark != packet.mark:
+            self.error(f"host frame of {len(data)} bytes ends with tuser {mark:#x}, expected {packet.mark:#x}")
         self.notify("host_rx", packet)
 
     # QUIET POINTS AND THE END OF A TEST

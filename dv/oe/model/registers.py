@@ -106,6 +106,10 @@ GLOBAL_RESET = {
 
 IRQ_MASK = 0xFF
 
+# Host receive tuser on the last beat
+HOST_RX_BAD_FCS = 1 << 0
+HOST_RX_CUT = 1 << 1
+
 
 class Opcode(IntEnum):
     OPEN = 1
@@ -130,9 +134,10 @@ STATE_FIN_RECEIVED = 1 << 9
 STATE_GO_BACK = 1 << 10
 STATE_PROBE_WANTED = 1 << 11
 STATE_DUP_SHIFT = 12
+STATE_ACK_OWED = 1 << 14
 STATE_RETRIES_SHIFT = 16
 STATE_BACKOFF_SHIFT = 20
-STATE_FIELDS = 0xFF3F37
+STATE_FIELDS = 0xFF7F37
 TIMER_RUNNING = 1 << 16
 
 
@@ -181,6 +186,7 @@ class Counter(IntEnum):
     RX_FINS = 41
     RX_TRUNCATED = 42
     RX_OVERSIZE = 43
+    TX_HOST_DISCARDS = 44
 
 
 class Irq(IntEnum):

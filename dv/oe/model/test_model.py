@@ -1,6 +1,6 @@
 import unittest
 
-from .engine import ACKED, DISCARDED, PENDING_CLEAR, PENDING_SET, Check, EngineModel
+from .engine import ACKED, DISCARDED, PENDING_CLEAR, PENDING_MAYBE, PENDING_SET, Check, EngineModel
 from .packets import (
     TCP_ACK,
     TCP_FIN,
@@ -218,7 +218,7 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.read_value(0x008, 5)[:2], (0, Resp.SLVERR))
         self.assertEqual(m.read_value(conn_address(4, 0), 5)[:2], (0, Resp.SLVERR))
         self.assertEqual(m.read_value(conn_address(3, 0x40), 5)[:2], (0, Resp.SLVERR))
-        self.assertEqual(m.read_value(counter_address(44), 5)[:2], (0, Resp.SLVERR))
+        self.assertEqual(m.read_value(counter_address(45), 5)[:2], (0, Resp.SLVERR))
         self.assertEqual(m.read_value(Reg.RETRANSMIT_TIMEOUT, 5)[0], 1406)
         self.assertEqual(m.read_value(Reg.RETRANSMIT_LIMITS, 5)[0], 0x806)
         self.assertEqual(m.read_value(Reg.COMMAND, 5)[:2], (0, Resp.OKAY))
@@ -647,6 +647,124 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.conns[0].pending, PENDING_SET)
         self.assertClean(bench)
 
+    # OWED ACK
+
+    def cancelled_after_grant(self, bench, length=64):
+        """A speculative message whose frame starts at its earliest cycle and is cancelled after the grant."""
+        first = bench.message(0, bytes(length), spec=True)
+        start = bench.model.earliest_start(bench.model.conns[0].messages[-1])
+        bench.idle_until(start + 2)
+        bench.step(verdict=False)
+        return bench.engine_frame(0, bytes(length), start, abort=True)
+
+    def test_aborted_frame_with_a_pending_ack_owes_an_ack(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        self.cancelled_after_grant(bench)
+        self.assertEqual((conn.owed, conn.pending), (PENDING_SET, PENDING_SET))
+        value, _, check = m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)
+        self.assertEqual(value >> 14 & 1, 1)
+        self.assertFalse(check)
+        # The owed ACK goes first and clears it, and the next message follows.
+        bench.engine_frame(0, b"", bench.cycle + 4)
+        self.assertEqual((conn.owed, conn.pending), (PENDING_CLEAR, PENDING_CLEAR))
+        self.assertEqual(m.read_value(conn_address(0, ConnReg.STATE), bench.cycle)[0] >> 14 & 1, 0)
+        first = bench.message(0, b"n" * 30)
+        bench.engine_frame(0, b"n" * 30, first + 4)
+        self.assertClean(bench)
+
+    def test_new_message_ahead_of_an_owed_ack_is_an_error(self):
+        bench = Bench()
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        self.cancelled_after_grant(bench)
+        first = bench.message(0, b"n" * 30)
+        bench.engine_frame(0, b"n" * 30, first + 4)
+        self.assertErrors(bench, "owes an ACK")
+
+    def test_second_aborted_frame_ahead_of_an_owed_ack_is_an_error(self):
+        bench = Bench()
+        bench.setup(0)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        self.cancelled_after_grant(bench)
+        self.cancelled_after_grant(bench, 100)
+        self.assertErrors(bench, "owes an ACK")
+
+    def test_aborted_frame_without_a_pending_ack_owes_nothing(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        self.cancelled_after_grant(bench)
+        self.assertEqual(m.conns[0].owed, PENDING_CLEAR)
+        first = bench.message(0, b"n" * 30)
+        bench.engine_frame(0, b"n" * 30, first + 4)
+        self.assertClean(bench)
+
+    def test_segment_in_the_cycle_of_the_abort_may_make_an_ack_owed(self):
+        # The segment's last beat is in the cycle the aborted frame ends, so the engine may apply it in that cycle
+        # or later: the ACK may be owed, and STATE bit 14 is not compared.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 8)
+        bench.step(verdict=False)
+        end = first + 13
+        data = m.expected_frame(conn, conn.snd_gnt, conn.rcv_nxt, bytes(64))
+        segment = bench.peer_frame(0, RCV_START, SND_START, b"abc")
+        bench.frame_from = first + 6
+        bench.idle_until(end)
+        m.begin_cycle(end)
+        m.rx_frame(end - 3, end, segment, False)
+        m.tx_frame(first + 6, end, end, data, 1)
+        bench.step()
+        bench.frame_from = None
+        self.assertEqual(conn.owed, PENDING_MAYBE)
+        _, _, check = m.read_value(conn_address(0, ConnReg.STATE), bench.cycle + 100)
+        self.assertFalse(check)
+        first = bench.message(0, b"n" * 30)
+        bench.engine_frame(0, b"n" * 30, first + 4)
+        self.assertClean(bench)
+
+    def test_retransmission_clears_an_owed_ack(self):
+        bench = self.timed_bench()
+        m = bench.model
+        conn = m.conns[0]
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(480)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"xyz"))
+        first = bench.message(0, bytes(64), spec=True)
+        bench.idle_until(first + 8)
+        bench.step(verdict=False)
+        bench.engine_frame(0, bytes(64), first + 6, abort=True)
+        self.assertEqual(conn.owed, PENDING_SET)
+        bench.idle_until(520)
+        bench.engine_frame(0, b"a" * 64, 520, seq=SND_START)
+        self.assertEqual((conn.owed, conn.pending), (PENDING_CLEAR, PENDING_CLEAR))
+        self.assertClean(bench)
+
+    def test_abort_and_open_leave_nothing_owed(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        conn = m.conns[0]
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"abc"))
+        self.cancelled_after_grant(bench)
+        self.assertEqual(conn.owed, PENDING_SET)
+        bench.command(Opcode.ABORT, 0)
+        self.assertEqual(conn.owed, PENDING_CLEAR)
+        self.assertEqual(m.read_value(conn_address(0, ConnReg.STATE), bench.cycle + 60)[0], 0x10)
+        bench.command(Opcode.OPEN, 0)
+        self.assertEqual(conn.owed, PENDING_CLEAR)
+        bench.idle_until(bench.cycle + 4)
+        first = bench.message(0, b"n" * 30)
+        bench.engine_frame(0, b"n" * 30, first + 4)
+        self.assertClean(bench)
+
     def test_app_fifo_drops_the_33rd_segment(self):
         bench = Bench()
         m = bench.model
@@ -716,6 +834,44 @@ class ModelTest(unittest.TestCase):
         self.assertEqual(m.counters[Counter.TX_HOST_FRAMES], 1)
         self.assertEqual(len(m.host_tx), 0)
         self.assertClean(bench)
+
+    def test_host_transmit_discard_is_counted(self):
+        bench = Bench()
+        m = bench.model
+        m.begin_cycle(bench.cycle)
+        m.host_tx_frame(bench.cycle, b"\x02" * (128 * 16))
+        m.host_tx_frame(bench.cycle, b"\x03" * (128 * 16 + 1))
+        self.assertEqual(m.counters[Counter.TX_HOST_DISCARDS], 1)
+        self.assertEqual(len(m.host_tx), 1)
+        self.assertClean(bench)
+
+    def test_host_receive_marks(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(46)
+        long = arp + bytes(96 * 16 - len(arp))
+        bench.receive(arp)
+        bench.receive(arp, fcs_bad=True)
+        bench.receive(long, fcs_bad=True)
+        self.assertEqual([p.mark for p in m.host_expected], [0, 1, 2])
+        self.assertEqual(len(m.host_expected[2].data), 95 * 16)
+        self.assertEqual(m.outstanding(), ["3 host receive frames"])
+        m.host_rx_frame(bench.cycle, bench.cycle + 4, arp, 0)
+        m.host_rx_frame(bench.cycle + 5, bench.cycle + 9, arp, 1)
+        m.host_rx_frame(bench.cycle + 10, bench.cycle + 104, long[: 95 * 16], 2)
+        self.assertEqual(m.counters[Counter.RX_HOST_FRAMES], 3)
+        self.assertEqual((m.counters[Counter.RX_BAD_FCS], m.counters[Counter.RX_OVERSIZE]), (2, 1))
+        self.assertClean(bench)
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.receive(arp, fcs_bad=True)
+        m.host_rx_frame(bench.cycle, bench.cycle + 4, arp, 0)
+        self.assertErrors(bench, "ends with tuser 0x0, expected 0x1")
+        bench.receive(arp)
+        m.host_rx_frame(bench.cycle, bench.cycle + 4, arp, 2)
+        self.assertErrors(bench, "ends with tuser 0x2, expected 0x0")
 
     def test_finish_requires_an_end_for_every_message(self):
         bench = Bench()
