@@ -24,6 +24,7 @@ from model.engine import Check, EngineModel
 from model.packets import BEAT_BYTES, beat_bytes, beats, keep_count, seq_diff
 from model.registers import (
     IRQ_MASK,
+    STATE_ACK_OWED,
     STATE_BACKOFF_SHIFT,
     STATE_DUP_SHIFT,
     STATE_FIELDS,
@@ -46,6 +47,7 @@ ERROR_LOG_LIMIT = 40
 MASK32 = 0xFFFFFFFF
 LOCAL_MAC = 0x02_A1_B2_C3_D4_E5
 LOCAL_IP = 0x0A_01_00_01
+HOST_RX_USER_BITS = 2
 
 
 class PortBus(Bus):
@@ -116,10 +118,11 @@ class ConnSetup:
 class StreamWatch:
     """Checks one output stream per cycle and gathers its packets."""
 
-    def __init__(self, name, model, gapless=False):
+    def __init__(self, name, model, gapless=False, user_on_last=False):
         self.name = name
         self.model = model
         self.gapless = gapless
+        self.user_on_last = user_on_last
         self.clear()
 
     def clear(self):
@@ -150,8 +153,8 @@ class StreamWatch:
         count = keep_count(tkeep)
         if tuser != self.user and self.name == "app":
             self.model.error(f"{self.name}: tuser {tuser:#x} differs from the packet's first beat {self.user:#x}")
-        if self.gapless and not tlast and tuser:
-            self.model.error(f"{self.name}: tuser set on a beat without tlast")
+        if self.user_on_last and not tlast and tuser:
+            self.model.error(f"{self.name}: tuser {tuser:#x} on a beat without tlast")
         if not tlast and tkeep != (1 << BEAT_BYTES) - 1:
             self.model.error(f"{self.name}: tkeep {tkeep:#06x} on a beat without tlast")
         elif tlast and not count:
@@ -174,9 +177,9 @@ class Monitor:
         self.env = env
         self.model = env.model
         self.cycle = -1
-        self.mac_tx = StreamWatch("MAC transmit", self.model, gapless=True)
+        self.mac_tx = StreamWatch("MAC transmit", self.model, gapless=True, user_on_last=True)
         self.app = StreamWatch("app", self.model)
-        self.host_rx = StreamWatch("host receive", self.model)
+        self.host_rx = StreamWatch("host receive", self.model, user_on_last=True)
         self.rx_data = None
         self.rx_first = None
         self.host_tx_data = None
@@ -307,7 +310,7 @@ class Monitor:
                 model.host_beat(t, self.host_rx.data is None)
             done = self.host_rx.beat(t, valid, ready, self._host_rx_sample)
             if done is not None:
-                model.host_rx_frame(done[0], t, done[2])
+                model.host_rx_frame(done[0], t, done[2], done[3])
 
             if t % 8 == 0 and model.settled(t) and model.irq_expected(t) is not None:
                 irq = int(d.o_irq.value)
@@ -330,7 +333,12 @@ class Monitor:
 
     def _host_rx_sample(self):
         d = self.dut
-        return int(d.o_host_rx_tdata.value), int(d.o_host_rx_tkeep.value), int(d.o_host_rx_tlast.value), 0
+        return (
+            int(d.o_host_rx_tdata.value),
+            int(d.o_host_rx_tkeep.value),
+            int(d.o_host_rx_tlast.value),
+            int(d.o_host_rx_tuser.value),
+        )
 
     def _csr(self, t):
         d = self.dut
@@ -600,6 +608,7 @@ class Env:
         self.results = {}
         self.first_cycles_after_reset = []
         self.trace = bool(os.environ.get("PRG_TRACE"))
+        check_ports(dut)
 
         dut.i_rst_n.value = Immediate(0)
         Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
@@ -1096,6 +1105,17 @@ class Env:
             stream.write(json.dumps(record) + "\n")
 
 
+def check_ports(dut):
+    """Fail at once on a missing or narrow port that the monitor reads only on some beats."""
+    for name, width in (("o_host_rx_tuser", HOST_RX_USER_BITS),):
+        try:
+            handle = getattr(dut, name)
+        except AttributeError:
+            raise AssertionError(f"the design has no port {name}") from None
+        if len(handle) != width:
+            raise AssertionError(f"port {name} has {len(handle)} bits, expected {width}")
+
+
 def decode_state(value):
     return dict(
         state=State(value & 7) if value & 7 in State._value2member_map_ else value & 7,
@@ -1105,6 +1125,7 @@ def decode_state(value):
         go_back=bool(value >> 10 & 1),
         probe_wanted=bool(value >> 11 & 1),
         dup_acks=value >> STATE_DUP_SHIFT & 3,
+        ack_owed=bool(value & STATE_ACK_OWED),
         retries=value >> STATE_RETRIES_SHIFT & 0xF,
         backoff=value >> STATE_BACKOFF_SHIFT & 0xF,
     )
