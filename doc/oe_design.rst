@@ -230,7 +230,9 @@ Host frames are buffered whole in prg_oe_txframe_host (128 words of data
 and tkeep, at most 8 frames). A frame longer than the buffer gives its words
 back at the first beat that does not fit, by moving the write pointer back
 to the last commit, and tready stays high so that the rest of it is taken
-and discarded up to tlast. Committed words are read ahead into a
+and discarded up to tlast. A register marks the cycle after the last beat
+of such a frame, and prg_oe_txframe passes it with the frame events to the
+TX_HOST_DISCARDS counter. Committed words are read ahead into a
 three-word stage, so a host frame starts two cycles after it is taken like
 any other frame.
 
@@ -646,14 +648,20 @@ write to an empty FIFO bypasses.
   Payload word j is bytes 6 to 15 of beat 3 + j and bytes 0 to 5 of beat
   4 + j, and a beat that completes two words writes the second in the next
   cycle, which the next frame leaves free.
-- Host FIFO, 128 words of data, tkeep and last. A frame is written from
-  its first beat if at most 33 words are used then. A frame that is not a
-  segment is committed at beat 2 and then beat by beat, so the host stream
-  starts before the frame ends. A segment's three beats are rewound in the
-  cycle after beat 2. A frame is cut after 95 words.
+- Host FIFO, 128 words of data, tkeep, last and the two receive marks. A
+  frame is written from its first beat if at most 33 words are used then. A
+  frame that is not a segment is committed at beat 2 and then beat by beat,
+  so the host stream starts before the frame ends. A segment's three beats
+  are rewound in the cycle after beat 2. A frame is cut after 95 words.
 
 The two FIFOs are independent, so a stalled host stream does not hold up
 segments.
+
+The receive marks are written with the host word they belong to and leave
+as ``o_host_rx_tuser``, so they stay with their beat through the cut-through
+path. The last word takes the FCS mark from the MAC's tuser on that beat. A
+cut frame's 95th word takes the cut mark alone, because its FCS mark comes
+with a later beat that is never written.
 
 Summary, decision and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -744,7 +752,7 @@ Registers
 
 prg_oe_csr performs a write when its address and data are both held, and
 answers in the next cycle. Commands are described under Connection
-lifecycle. The 44 counters saturate. Most step by one, and MSG_ACKED and the
+lifecycle. The 45 counters saturate. Most step by one, and MSG_ACKED and the
 three discard counters step by the count the send buffer reports in the
 cycle. The 16-bit TIME counter is also the time base of the due times and of
 the timer ticks. The STATE, TIMER and RETRANSMIT_LIMITS words are built from
@@ -782,7 +790,7 @@ tiles.
      - 256 x 134
      - 6
    * - host receive FIFO (rxparse)
-     - 128 x 145
+     - 128 x 147
      - 3
 
 The descriptor holds the word offset (log2(SEND_BUFFER / 16) bits), length,
@@ -908,6 +916,10 @@ hold the rules that the ports show least directly:
    * - txframe
      - ``killed_slot_stays_killed``, ``host_frame_never_killed``
      - a kill is never undone, and host frames are never killed
+   * - txframe_host
+     - ``discard_gives_words_back``, ``frame_within_buffer``
+     - a frame over the buffer leaves no words behind when it ends, and no
+       frame holds more than 128 words
    * - txframe_out
      - ``no_gap_inside_frame``, ``mark_only_on_last_beat``
      - the MAC stream rules
@@ -927,6 +939,10 @@ hold the rules that the ports show least directly:
    * - rxout
      - ``range_inside_segment``
      - a decided range ends inside its segment's stored bytes
+   * - rxout
+     - ``host_marks_only_on_last_beat``, ``host_cut_frame_without_fcs_mark``
+     - the host receive marks appear on last beats only, and a cut frame
+       never carries the FCS mark
    * - csr
      - ``counter_steps_by_its_count``, ``drain_discards_nothing``
      - each counter adds its step and saturates, and the end of a drain

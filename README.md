@@ -144,7 +144,7 @@ idle engine than if it waited for the gate's output.
   RST, SYN and FIN follow RFC 5961, and truncated, oversize and damaged frames
   have stated outcomes and counters.
 - Registers: connection setup and commands, VERDICT_LATENCY, retransmission
-  timeout and limits, 44 counters of messages, frames, recovery and drops by
+  timeout and limits, 45 counters of messages, frames, recovery and drops by
   reason, eight interrupt causes, and each connection's state, timer and live
   sequence fields. C header in sw/prg_oe_regs.h.
 - Parameters CONNECTIONS (4 to 32) and SEND_BUFFER (2048 to 16384 bytes per
