@@ -2,9 +2,10 @@
 module prg_oe_txframe_host
   import prg_oe_pkg::*;
 #(
-    parameter  int unsigned WORDS  = HOST_TX_WORDS,
-    parameter  int unsigned FRAMES = 8,
-    localparam int unsigned ADDR_W = $clog2(WORDS)
+    parameter  int unsigned WORDS   = HOST_TX_WORDS,
+    parameter  int unsigned FRAMES  = 8,
+    parameter  int unsigned LONGEST = MAX_FRAME_BEATS,  // beats of a frame that is sent
+    localparam int unsigned ADDR_W  = $clog2(WORDS)
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -14,7 +15,7 @@ module prg_oe_txframe_host
     input  logic [    BEAT_W-1:0] i_host_tx_tdata,
     input  logic [BEAT_BYTES-1:0] i_host_tx_tkeep,
     input  logic                  i_host_tx_tlast,
-    output logic                  o_discard,         // a frame over the buffer ended
+    output logic                  o_discard,         // a frame over LONGEST beats ended
     // FRAMES
     output logic                  o_pending,
     output logic [    ADDR_W-1:0] o_last_beat,       // of the oldest frame not yet taken
@@ -60,11 +61,11 @@ module prg_oe_txframe_host
 
   assign o_host_tx_tready = ready_r && i_rst_n;
 
-  // A beat that would make the frame longer than the buffer starts the discard, which runs to
-  // tlast. The frame's words are given back at once by moving the write pointer to the commit.
+  // A beat that would make the frame longer than LONGEST starts the discard, which runs to tlast.
+  // The frame's words are given back at once by moving the write pointer to the commit.
   always_comb begin
     beat_in = i_host_tx_tvalid && o_host_tx_tready;
-    overlong = frame_words_r == (ADDR_W + 1)'(WORDS);
+    overlong = frame_words_r == (ADDR_W + 1)'(LONGEST);
     write = beat_in && !discard_r && !overlong;
     commit = write && i_host_tx_tlast;
     drop = beat_in && !discard_r && overlong;
@@ -94,10 +95,10 @@ module prg_oe_txframe_host
     end
 
     // The ready register is formed from comparisons of registers, so the input handshake only
-    // selects among them. A frame that already fills the buffer keeps tready high so that its
-    // next beat can be seen and dropped, since no send can ever make room for it.
+    // selects among them. A frame that has reached LONGEST keeps tready high so that its next
+    // beat can be seen and dropped.
     frame_full_nxt = !commit && !drop
-        && (write ? frame_words_r == (ADDR_W + 1)'(WORDS - 1) : overlong);
+        && (write ? frame_words_r == (ADDR_W + 1)'(LONGEST - 1) : overlong);
     buffer_full_nxt = !drop
         && ((used_r == (ADDR_W + 1)'(WORDS) && write == fetch)
             || (used_r == (ADDR_W + 1)'(WORDS - 1) && write && !fetch));
@@ -235,7 +236,7 @@ module prg_oe_txframe_host
       discard_end_r |-> write_ptr_r == commit_ptr_r && frame_words_r == '0 && !discard_r);
 
   frame_within_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_words_r <= (ADDR_W + 1)'(WORDS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_words_r <= (ADDR_W + 1)'(LONGEST));
 
   committed_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

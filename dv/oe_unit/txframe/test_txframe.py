@@ -20,7 +20,7 @@ from txframe_model import (
     FRAME_PROBE,
     FRAME_RETRANSMIT,
     GRANT,
-    HOST_TX_WORDS,
+    HOST_FRAME_BEATS,
     KIND_NAMES,
     MSG_END,
     TXBUF_READ_LATENCY,
@@ -301,7 +301,7 @@ class TxframeBench:
             return self.new_message(kind=FRAME_RETRANSMIT)
         if kind == "host":
             if len(self.host_frames) < 4:
-                self.host_frames.append(self.host_frame(self.rng.choice([1, 2, 3, 5, self.rng.randint(1, 96)])))
+                self.host_frames.append(self.host_frame(self.rng.choice([1, 2, 3, 5, self.rng.randint(1, 95)])))
             return self.new_host_grant()
         return self.new_ack(FRAME_ACK if kind == "ack" else FRAME_PROBE)
 
@@ -731,7 +731,7 @@ class TxframeBench:
         self.writing[2] = None
         if index == len(beats) - 1:
             self.writing = None
-            if len(beats) <= HOST_TX_WORDS:
+            if len(beats) <= HOST_FRAME_BEATS:
                 self.host_committed.append((cycle, beats))
                 self.host_commits += 1
             else:
@@ -922,15 +922,15 @@ async def abort_mark(dut):
 
 @cocotb.test()
 async def host_frames(dut):
-    """Host frames of 1 to 128 beats, frames over the buffer discarded at their last beat, a full
+    """Host frames of 1 to 128 beats, frames over 95 beats discarded at their last beat, a full
     buffer holding the host stream, and host frames between message frames."""
     bench = await new_bench(dut, "host_frames")
     rng = bench.rng
-    lengths = [1, 2, 16, 95, 127, 128, 129, 140, 1, 128] + [rng.randint(1, 128) for _ in range(30)]
+    lengths = [1, 2, 16, 95, 96, 127, 128, 129, 140, 1, 128] + [rng.randint(1, 95) for _ in range(30)]
     lengths.insert(3, 200)
     for beats in lengths:
         bench.host_frames.append(bench.host_frame(beats))
-    sent = sum(1 for beats in lengths if beats <= HOST_TX_WORDS)
+    sent = sum(1 for beats in lengths if beats <= HOST_FRAME_BEATS)
     frames = []
     for _ in range(sent):
         frames.append(bench.new_host_grant())
@@ -952,16 +952,18 @@ async def host_frames(dut):
     await bench.run()
     assert bench.stats["host frames"] == sent + 20, f"{bench.stats['host frames']} host frames of {sent + 20}"
     bench.require("host frames refused as too long", "host beats held", "host beats held with 8 frames buffered")
-    assert bench.stats["host discard events"] == 3, f"{bench.stats['host discard events']} discard events of 3"
+    too_long = sum(1 for beats in lengths if beats > HOST_FRAME_BEATS)
+    assert bench.stats["host discard events"] == too_long, \
+        f"{bench.stats['host discard events']} discard events of {too_long}"
 
-    # Frames over the buffer back to back with short ones and with each other, the host stream never idle
-    lengths = [129, 1, 300, 2, 129, 129, 5, 128, 130, 1]
+    # Frames over 95 beats back to back with short ones and with each other, the host stream never idle
+    lengths = [96, 1, 300, 2, 129, 96, 95, 5, 128, 130, 1]
     for beats in lengths:
         bench.host_frames.append(bench.host_frame(beats))
-    kept = sum(1 for beats in lengths if beats <= HOST_TX_WORDS)
+    kept = sum(1 for beats in lengths if beats <= HOST_FRAME_BEATS)
     bench.use([bench.new_host_grant() for _ in range(kept)])
     await bench.run()
-    discards = 3 + sum(1 for beats in lengths if beats > HOST_TX_WORDS)
+    discards = too_long + sum(1 for beats in lengths if beats > HOST_FRAME_BEATS)
     assert bench.stats["host discard events"] == discards, \
         f"{bench.stats['host discard events']} discard events of {discards}"
     assert bench.stats["host frames"] == sent + 20 + kept, f"{bench.stats['host frames']} host frames"
