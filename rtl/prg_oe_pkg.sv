@@ -353,6 +353,7 @@ package prg_oe_pkg;
     logic aborted_frame;
     logic retransmit_frame;
     logic probe_frame;
+    logic host_discard;  // host frame over the buffer, at its last beat
   } txframe_events_t;
 
   typedef struct packed {
@@ -366,6 +367,8 @@ package prg_oe_pkg;
     logic truncated;
     logic oversize;
   } rxparse_events_t;
+
+  typedef logic [HOST_RX_USER_W-1:0] host_rx_user_t;  // marks of a host frame's last beat
 
   typedef struct packed {
     logic delivered;        // in-order segment with new bytes
