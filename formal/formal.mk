@@ -6,7 +6,9 @@ FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 FORMAL_PROOFS := prg_ingress/orders prg_oot/wide prg_ledger/wide prg_oot/prove \
 	prg_ingress/reports prg_egress/prove prg_ledger/prove prg_oot/cover prg_ingress/slots \
 	prg_egress/cover prg_ledger/cover prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 \
-	prg_fifo/cover
+	prg_fifo/cover prg_oe_rxfifo/prove prg_oe_rxfifo/cover \
+	prg_oe_txin/bounded prg_oe_sched/prove prg_oe_sched/cover prg_oe_txin/cover \
+	prg_oe_txframe_out/prove prg_oe_txframe_out/cover
 
 # Recipe variables are escaped so that they are read when the recipe runs.
 define formal_proof_rule
@@ -23,7 +25,8 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof_rule,$(proof))))
 # VERILATOR RUNS
 # Each harness runs its concurrent assertions under random traffic on a fixed seed. The RAM
 # wrapper is the RTL one here, so its undefined read data is randomised.
-FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot prg_ledger
+FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot prg_ledger prg_oe_rxfifo \
+	prg_oe_sched prg_oe_txframe_out prg_oe_txin
 FORMAL_VERILATOR := verilator --binary --assert --timing -Wall --x-assign unique --x-initial unique \
 	-j 1 formal/waivers.vlt
 FORMAL_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
@@ -34,6 +37,10 @@ formal_sim_unit_prg_egress := prg_egress
 formal_sim_unit_prg_ingress := prg_ingress
 formal_sim_unit_prg_oot := prg_oot
 formal_sim_unit_prg_ledger := prg_ledger
+formal_sim_unit_prg_oe_rxfifo := prg_oe_rxfifo
+formal_sim_unit_prg_oe_sched := prg_oe_sched
+formal_sim_unit_prg_oe_txframe_out := prg_oe_txframe_out
+formal_sim_unit_prg_oe_txin := prg_oe_txin
 
 formal_sim_flags_prg_fifo3 := -GDEPTH=3
 formal_sim_flags_prg_fifo4 := -GDEPTH=4
@@ -44,6 +51,10 @@ formal_sim_rtl_prg_egress := rtl/prg_pkg.sv rtl/prg_egress.sv
 formal_sim_rtl_prg_ingress := rtl/prg_pkg.sv rtl/prg_fifo.sv rtl/prg_ingress.sv
 formal_sim_rtl_prg_oot := rtl/prg_pkg.sv rtl/prg_ram_1r1w.sv rtl/prg_oot.sv
 formal_sim_rtl_prg_ledger := rtl/prg_pkg.sv rtl/prg_ram_1r1w.sv rtl/prg_ledger.sv
+formal_sim_rtl_prg_oe_rxfifo := rtl/prg_ram_1r1w.sv rtl/prg_fifo.sv rtl/prg_oe_rxfifo.sv
+formal_sim_rtl_prg_oe_sched := rtl/prg_oe_pkg.sv rtl/prg_oe_sched.sv
+formal_sim_rtl_prg_oe_txframe_out := rtl/prg_oe_pkg.sv rtl/prg_oe_txframe_out.sv
+formal_sim_rtl_prg_oe_txin := rtl/prg_oe_pkg.sv rtl/prg_fifo.sv rtl/prg_oe_txin.sv
 
 define formal_sim_rule
 formal-sim-$(1):
