@@ -7,9 +7,10 @@ engine interface specification and not from the RTL, so expected values come
 from the model or from the peer's independent computation. Verilator runs the
 RTL with its assertions enabled and cocotb drives it, with cocotbext-axi for
 the streams and the AXI4-Lite port. Four benches test the hardest units
-separately, and the connection table also has a bench of its own. The
-protocol models of the engine are checked with rumur outside CI, and each of
-their counterexamples has a test.
+separately, and the connection table also has a bench of its own. SymbiYosys
+proves properties of four units at small sizes. The protocol models of the
+engine are checked with rumur outside CI, and each of their counterexamples
+has a test.
 
 Checks and where they live
 --------------------------
@@ -674,6 +675,202 @@ Each counterexample the models found is meant to become a test:
      - messages_drain
      - conn drain_waits_for_ack; no top-level test yet
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of four engine units with SymbiYosys,
+beside the gate's proofs. Each unit sits alone in a harness in formal/ with
+free inputs, and the harness keeps a small model of what the unit owes:
+verdicts falling due, committed words, frames that are not yet resolved.
+Every property is written twice, as an immediate assertion for the proof and
+as concurrent SVA, and a Verilator run of the same harness checks the SVA
+form under random traffic on a fixed seed. The RTL files are not changed.
+Where a proof needs an invariant of the unit's own state (the verdict
+queue's slots, the message input state), the harness reads the register by
+its hierarchical path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 12 12 12
+
+   * - Unit
+     - Properties
+     - Size
+     - Engine and depth
+     - Run time
+   * - prg_oe_rxfifo
+     - the used count equals the model's; only committed words are valid at
+       the output; a committed word is valid at the output within 2 cycles;
+       a tracked word leaves once, in write order and with its data, unless a
+       rewind drops it before its commit
+     - WORDS 4, WIDTH 4
+     - abc pdr, unbounded
+     - 16 s
+   * - prg_oe_sched
+     - at most one connection loaded per cycle; a new grant goes only to a
+       connection that was live and not closing in its load cycle; no grant
+       of any kind to a connection while its speculative message frame,
+       granted before its pass, has not ended, or while a message granted
+       before its end event has not seen that event; a held grant keeps every
+       field but the killed bit, which only rises; one grant event per new
+       grant with its kind, connection and length; a connection that asks for
+       a frame in every cycle is granted after at most 7 grants to others,
+       host frames included
+     - CONNECTIONS 4
+     - abc pdr, unbounded
+     - 9 s
+   * - prg_oe_txframe_out
+     - the abort mark only on a last beat; no gap after a beat that is not
+       the last; a stalled beat is held; the mark equals the verdict table
+       and a close of the frame's connection as they stand in the cycle the
+       last beat is first valid, and is held from then on; exactly one
+       frame-end report per last beat, in the next cycle, with the frame's
+       fields, good exactly when unmarked, late when the verdict was still
+       waiting at the first offer, and stale after a close of its connection
+     - CONNECTIONS 4
+     - abc pdr, unbounded
+     - 1 s
+   * - prg_oe_txin
+     - every speculative first beat takes a free entry, a dropped message's
+       included; one waiting entry and one queue slot per verdict owed, and
+       ``o_verdict_ready`` high exactly while a verdict is owed; the waiting
+       entries are exactly the queued ones, each queued once; the entry of a
+       tracked message keeps its connection and generation, waits until the
+       verdict that is its own by position, then holds that verdict until it
+       is freed, and is not taken again before
+     - CONNECTIONS 4, the package's 32 verdict entries
+     - abc bmc3, bounded at 13 cycles
+     - 57 s
+
+Run times are wall clock on one core of the shared machine, from a run of
+the engine's twelve pieces two at a time, which took 84 s and passed. Every unit also has a cover task (smtbmc with yices) that
+must reach its listed states: a tracked word leaving a full FIFO and one
+leaving after a rewind, a tracked verdict behind two others and a passed
+entry being freed, a grant after a wait of exactly 7 others and grants after
+a speculative frame end and after a message end, a pass delivered after a
+stalled last beat and a cancel at the first offer.
+
+The verdict queue proof is bounded. That no verdict is lost rests on the fact
+that a full queue leaves no free entry, which is a counting argument over 32
+distinct entries. Neither k-induction (smtbmc with yices at depths 2 and 3)
+nor abc pdr closed it within 15 minutes, with or without the queue
+invariants, so we bounded the proof at 13 cycles after reset, which runs in
+about a minute. Thirteen cycles hold at most 12 first beats, so the queue
+never fills within the bound. The Verilator run covers the full queue (see
+below), and its SVA includes the invariants of the queue.
+
+The harnesses assume only what the neighbouring units guarantee:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Assumptions
+   * - prg_oe_rxfifo
+     - a write only with room, a rewind without a write or commit, a pop only
+       while valid
+   * - prg_oe_sched
+     - a close only in the cycle the connection's view stops being live, and
+       no frame end names the descriptor of the message held in the grant
+       register; heads, retransmission heads, views, verdicts, message ends,
+       frame ends, host requests and the grant ready are otherwise free
+   * - prg_oe_txframe_out
+     - the builder offers a beat in every cycle of a frame once its first
+       beat is taken, and the kill select names at most one connection
+   * - prg_oe_txin
+     - none after reset
+
+We checked that each harness fails on small faults, by proving copies of the
+RTL with one line changed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Unit
+     - Fault
+     - Failing property
+   * - prg_oe_rxfifo
+     - a commit leaves out the word written in its own cycle
+     - tracked_word_in_order
+   * - prg_oe_rxfifo
+     - a rewind keeps the words written since the last commit
+     - used_matches_model, tracked_word_in_order
+   * - prg_oe_sched
+     - a retransmission request ignores an unresolved frame
+     - grant_only_when_resolved
+   * - prg_oe_sched
+     - the host turn is always set
+     - none, because a host grant held in the register still keeps the next
+       grant for a connection, so the bound holds
+   * - prg_oe_txframe_out
+     - the late flag is not cleared when a new beat is loaded
+     - report_matches_frame
+   * - prg_oe_txframe_out
+     - a close at the first offer no longer marks the frame
+     - mark_follows_verdict_at_first_offer
+   * - prg_oe_txframe_out
+     - the frame-end report is held high
+     - one_report_per_frame
+   * - prg_oe_txin
+     - the waiting queue is written with the next entry's index
+     - tracked_entry_queued, waiting_entries_queued
+   * - prg_oe_txin
+     - a dropped speculative message takes no entry
+     - one_waiting_entry_per_owed_verdict, verdict_ready_when_owed
+
+Each harness also runs in Verilator for 200,000 cycles on seed 1 with random
+resets, and fails if its named events stay below a minimum:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Harness
+     - Stimulus
+     - Events in the run
+   * - prg_oe_rxfifo
+     - writes, commits and rewinds, with the reader in fast and slow phases
+     - 8,624 tracked words delivered and 1,622 rewound
+   * - prg_oe_sched
+     - connections closing and reopening, random heads and verdicts, frame
+       ends in grant order from two frame slots, steady phases in which every
+       connection and the host keep asking
+     - 39,649 connection grants, 20,647 grant loads while a live connection was held back, 9,991 grant loads after connection 0 had waited for four or more
+   * - prg_oe_txframe_out
+     - frames of 1 to 6 beats, verdicts changing around each last beat,
+       closes, MAC stalls in phases
+     - 14,733 good frames, 12,356 marked and 2,854 late, and 12,414 cycles of a marked last beat held by the MAC
+   * - prg_oe_txin
+     - messages of one to three beats (some short, long or paused), mostly
+       speculative, phases with verdicts withheld, closes and reopens
+     - 2,372 tracked verdicts, 2,371 tracked entries freed, and 66,039 cycles with all 32 verdicts owed
+
+The frame-end, discard and close ports of the verdict table are free in the
+proof, but the Verilator run drives only closes, because the table's own
+assertions require that a frame end or discard names a held entry.
+
+These are not proved:
+
+- The send buffer and its walk (descriptor order, no overwrite of a live
+  descriptor, one release per message), the connection table (snd_una
+  never passing snd_nxt), the receive parser and the receive output's
+  realignment have no proof.
+- The frame builder is proved at its output register only. That the builder
+  offers every beat of a frame without a gap, which depends on the payload
+  sum arriving in time, is assumed there and tested in simulation.
+- The scheduler's bound is counted in grants, for a connection whose request
+  stays up. Eligibility itself (due time, window, retransmission order) and
+  the specification's bound in cycles are tested in simulation, not proved.
+  Frame ends are matched to unresolved frames by descriptor.
+- The verdict queue is proved for 13 cycles after reset. The due time,
+  payload sum and message end events of prg_oe_txin are not proved.
+- CONNECTIONS is 4 in every harness, and the package fixes VERDICTS and the
+  widths. The receive FIFO is proved at 4 words (the shipped one has 256).
+  An 8-word proof took 6 minutes 23 seconds on the loaded machine and was
+  dropped.
+
 Targets
 -------
 
@@ -731,6 +928,11 @@ Running
        connsched 36 and conn 11)
    * - ``make test``
      - both of the above beside the gate's tests
+   * - ``make formal``
+     - the engine's eight SymbiYosys tasks and four Verilator runs beside
+       the gate's, FORMAL_JOBS at a time; a single piece runs as, for
+       example, ``make formal-proof-prg_oe_txin-bounded`` or
+       ``make formal-sim-prg_oe_sched``
    * - ``make model``
      - the protocol model runs, outside CI
 
@@ -837,7 +1039,9 @@ What is not covered yet
 - Coverage. The engine's tests run on plain builds, and no line, branch or
   cover-point figure is collected for the engine. There is no coverage
   closure for it.
-- Formal. No property of the engine is proved.
+- Formal. Four units have proofs, and the verdict queue's is bounded at 13
+  cycles (see Formal proofs). The send buffer, the connection table, the
+  receive parser and output, the registers and the top have none.
 - Layout. This plan has no layout result of the engine's current RTL.
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
   mutants`` runs them beside the gate's. Their results on the current RTL are
