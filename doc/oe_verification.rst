@@ -685,9 +685,9 @@ verdicts falling due, committed words, frames that are not yet resolved.
 Every property is written twice, as an immediate assertion for the proof and
 as concurrent SVA, and a Verilator run of the same harness checks the SVA
 form under random traffic on a fixed seed. The RTL files are not changed.
-Where a proof needs an invariant of the unit's own state (the verdict
-queue's slots, the message input state), the harness reads the register by
-its hierarchical path.
+Where a property needs the unit's own state (the verdict queue's slots, the
+message input state, the scheduler's requests and loads), the harness reads
+it by its hierarchical path.
 
 .. list-table::
    :header-rows: 1
@@ -743,19 +743,24 @@ its hierarchical path.
      - 57 s
 
 Run times are wall clock on one core of the shared machine, from a run of
-the engine's twelve pieces two at a time, which took 84 s and passed. Every unit also has a cover task (smtbmc with yices) that
-must reach its listed states: a tracked word leaving a full FIFO and one
-leaving after a rewind, a tracked verdict behind two others and a passed
-entry being freed, a grant after a wait of exactly 7 others and grants after
-a speculative frame end and after a message end, a pass delivered after a
-stalled last beat and a cancel at the first offer.
+the engine's twelve pieces two at a time, which took 84 s and passed. A run
+of ``make formal-pieces`` with two jobs then passed all 33 pieces of both
+blocks (23 SymbiYosys tasks and 10 Verilator runs) in 5 minutes 46 seconds,
+with the bounded verdict queue proof at 65 s. Every
+unit also has a cover task (smtbmc with yices) that must reach its listed
+states: a tracked word leaving a full FIFO and one
+leaving after a rewind, a tracked verdict right after another one and a
+passed entry being freed, a grant after a wait of exactly 7 others and grants
+after a speculative frame end and after a message end, a good speculative
+frame after a stalled last beat and a marked one taken at its first offer.
 
 The verdict queue proof is bounded. That no verdict is lost rests on the fact
 that a full queue leaves no free entry, which is a counting argument over 32
-distinct entries. Neither k-induction (smtbmc with yices at depths 2 and 3)
-nor abc pdr closed it within 15 minutes, with or without the queue
-invariants, so we bounded the proof at 13 cycles after reset, which runs in
-about a minute. Thirteen cycles hold at most 12 first beats, so the queue
+distinct entries. k-induction (smtbmc with yices) timed out after 10 minutes
+at depth 3 and made no progress in shorter runs at depths 1 and 2, and two
+abc pdr runs were stopped after about 10 minutes each, with and without the
+queue invariants. We bounded the proof at 13 cycles after reset, which runs
+in about a minute. Thirteen cycles hold at most 12 first beats, so the queue
 never fills within the bound. The Verilator run covers the full queue (see
 below), and its SVA includes the invariants of the queue.
 
@@ -802,8 +807,8 @@ RTL with one line changed:
      - grant_only_when_resolved
    * - prg_oe_sched
      - the host turn is always set
-     - none, because a host grant held in the register still keeps the next
-       grant for a connection, so the bound holds
+     - none, because the next load after a host grant still sees that grant
+       in the register, which keeps the host out, so the bound holds
    * - prg_oe_txframe_out
      - the late flag is not cleared when a new beat is loaded
      - report_matches_frame
@@ -837,15 +842,19 @@ resets, and fails if its named events stay below a minimum:
      - connections closing and reopening, random heads and verdicts, frame
        ends in grant order from two frame slots, steady phases in which every
        connection and the host keep asking
-     - 39,649 connection grants, 20,647 grant loads while a live connection was held back, 9,991 grant loads after connection 0 had waited for four or more
+     - 39,649 connection grants, 20,647 grant loads while a live connection
+       was held back, and 9,991 grant loads after connection 0 had waited
+       for four or more
    * - prg_oe_txframe_out
      - frames of 1 to 6 beats, verdicts changing around each last beat,
        closes, MAC stalls in phases
-     - 14,733 good frames, 12,356 marked and 2,854 late, and 12,414 cycles of a marked last beat held by the MAC
+     - 14,733 good frames, 12,356 marked and 2,854 late, and 12,414 cycles
+       of a marked last beat held by the MAC
    * - prg_oe_txin
      - messages of one to three beats (some short, long or paused), mostly
        speculative, phases with verdicts withheld, closes and reopens
-     - 2,372 tracked verdicts, 2,371 tracked entries freed, and 66,039 cycles with all 32 verdicts owed
+     - 2,372 tracked verdicts, 2,371 tracked entries freed, and 66,039
+       cycles with all 32 verdicts owed
 
 The frame-end, discard and close ports of the verdict table are free in the
 proof, but the Verilator run drives only closes, because the table's own

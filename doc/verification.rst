@@ -1033,6 +1033,9 @@ within its depth of 16. The Verilator run reaches several thousand. prg_top is
 too large for the proofs at any size, because an order can only be installed
 after initialisation and table loads.
 
+``make formal`` also runs the order-entry engine's proofs, which the
+Order-entry TCP engine test plan describes in its Formal proofs section.
+
 Running and results
 -------------------
 

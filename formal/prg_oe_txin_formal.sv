@@ -290,7 +290,7 @@ module prg_oe_txin_formal
   // REACHED STATES
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      cover_tracked_behind_two : cover (tracked_verdict && $past(ahead_r) == COUNT_W'(1));
+      cover_tracked_right_after_another : cover (tracked_verdict && $past(ahead_r) == COUNT_W'(1));
       cover_tracked_freed_after_pass : cover (tracked_freed && tracked_pass_r);
     end
   end

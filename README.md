@@ -256,7 +256,7 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
 | Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files. After the CI time-outs the five connsched rows (OE09, OE10, OE11, OE24, OE25) ran again with the 900 s limit: 5 killed in 1,097 s with five jobs | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress | 8 of 8 tasks (4 proofs and 4 cover tasks) and 4 of 4 Verilator runs pass in 84 s with two jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
+| Formal proofs | ordering, nothing lost or duplicated, progress | 8 of 8 tasks (4 proofs and 4 cover tasks) and 4 of 4 Verilator runs pass in 84 s with two jobs, and all 33 pieces of both blocks in 5 minutes 46 seconds: receive FIFO, scheduler and MAC output register unbounded (abc pdr), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
