@@ -8,7 +8,7 @@ FORMAL_PROOFS := prg_ingress/orders prg_oot/wide prg_ledger/wide prg_oot/prove \
 	prg_egress/cover prg_ledger/cover prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 \
 	prg_fifo/cover prg_oe_rxfifo/prove prg_oe_rxfifo/cover \
 	prg_oe_txin/bounded prg_oe_sched/prove prg_oe_sched/cover prg_oe_txin/cover \
-	prg_oe_txframe_out/prove prg_oe_txframe_out/cover
+	prg_oe_conn/prove prg_oe_txframe_out/prove prg_oe_conn/cover prg_oe_txframe_out/cover
 
 # Recipe variables are escaped so that they are read when the recipe runs.
 define formal_proof_rule
@@ -26,7 +26,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_proof_rule,$(proof))))
 # Each harness runs its concurrent assertions under random traffic on a fixed seed. The RAM
 # wrapper is the RTL one here, so its undefined read data is randomised.
 FORMAL_SIMS := prg_fifo3 prg_fifo4 prg_egress prg_ingress prg_oot prg_ledger prg_oe_rxfifo \
-	prg_oe_sched prg_oe_txframe_out prg_oe_txin
+	prg_oe_sched prg_oe_txframe_out prg_oe_txin prg_oe_conn
 FORMAL_VERILATOR := verilator --binary --assert --timing -Wall --x-assign unique --x-initial unique \
 	-j 1 formal/waivers.vlt
 FORMAL_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
@@ -41,6 +41,7 @@ formal_sim_unit_prg_oe_rxfifo := prg_oe_rxfifo
 formal_sim_unit_prg_oe_sched := prg_oe_sched
 formal_sim_unit_prg_oe_txframe_out := prg_oe_txframe_out
 formal_sim_unit_prg_oe_txin := prg_oe_txin
+formal_sim_unit_prg_oe_conn := prg_oe_conn
 
 formal_sim_flags_prg_fifo3 := -GDEPTH=3
 formal_sim_flags_prg_fifo4 := -GDEPTH=4
@@ -55,6 +56,7 @@ formal_sim_rtl_prg_oe_rxfifo := rtl/prg_ram_1r1w.sv rtl/prg_fifo.sv rtl/prg_oe_r
 formal_sim_rtl_prg_oe_sched := rtl/prg_oe_pkg.sv rtl/prg_oe_sched.sv
 formal_sim_rtl_prg_oe_txframe_out := rtl/prg_oe_pkg.sv rtl/prg_oe_txframe_out.sv
 formal_sim_rtl_prg_oe_txin := rtl/prg_oe_pkg.sv rtl/prg_fifo.sv rtl/prg_oe_txin.sv
+formal_sim_rtl_prg_oe_conn := rtl/prg_oe_pkg.sv rtl/prg_oe_conn.sv
 
 define formal_sim_rule
 formal-sim-$(1):
