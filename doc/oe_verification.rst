@@ -8,7 +8,7 @@ from the model or from the peer's independent computation. Verilator runs the
 RTL with its assertions enabled and cocotb drives it, with cocotbext-axi for
 the streams and the AXI4-Lite port. Four benches test the hardest units
 separately, and the connection table also has a bench of its own. SymbiYosys
-proves properties of four units at small sizes. The protocol models of the
+proves properties of five units at small sizes. The protocol models of the
 engine are checked with rumur outside CI, and each of their counterexamples
 has a test.
 
@@ -678,7 +678,7 @@ Each counterexample the models found is meant to become a test:
 Formal proofs
 -------------
 
-``make formal`` proves properties of four engine units with SymbiYosys,
+``make formal`` proves properties of five engine units with SymbiYosys,
 beside the gate's proofs. Each unit sits alone in a harness in formal/ with
 free inputs, and the harness keeps a small model of what the unit owes:
 verdicts falling due, committed words, frames that are not yet resolved.
@@ -686,8 +686,9 @@ Every property is written twice, as an immediate assertion for the proof and
 as concurrent SVA, and a Verilator run of the same harness checks the SVA
 form under random traffic on a fixed seed. The RTL files are not changed.
 Where a property needs the unit's own state (the verdict queue's slots, the
-message input state, the scheduler's requests and loads), the harness reads
-it by its hierarchical path.
+message input state, the scheduler's requests and loads, the connection
+table's second segment stage), the harness reads it by its hierarchical
+path.
 
 .. list-table::
    :header-rows: 1
@@ -705,7 +706,7 @@ it by its hierarchical path.
        rewind drops it before its commit
      - WORDS 4, WIDTH 4
      - abc pdr, unbounded
-     - 16 s
+     - 18 s
    * - prg_oe_sched
      - at most one connection loaded per cycle; a new grant goes only to a
        connection that was live and not closing in its load cycle; no grant
@@ -718,7 +719,7 @@ it by its hierarchical path.
        host frames included
      - CONNECTIONS 4
      - abc pdr, unbounded
-     - 9 s
+     - 8 s
    * - prg_oe_txframe_out
      - the abort mark only on a last beat; no gap after a beat that is not
        the last; a stalled beat is held; the mark equals the verdict table
@@ -741,25 +742,34 @@ it by its hierarchical path.
      - CONNECTIONS 4, the package's 32 verdict entries
      - abc bmc3, bounded at 13 cycles
      - 57 s
+   * - prg_oe_conn
+     - while connection 0 is live, snd_nxt is no further from snd_una than
+       snd_gnt is, and snd_gnt no further than the largest send buffer
+       (16,384 bytes), all modulo 2^32; the ACK of a segment in its second
+       cycle lies above snd_una and at or below snd_nxt; that stage follows a
+       summary
+     - CONNECTIONS 4, events of connection 0
+     - smtbmc yices, k-induction at depth 3
+     - 44 s
 
 Run times are wall clock on one core of the shared machine, from a run of
-the engine's twelve pieces two at a time, which took 84 s and passed. A run
-of ``make formal-pieces`` with two jobs then passed all 33 pieces of both
-blocks (23 SymbiYosys tasks and 10 Verilator runs) in 5 minutes 46 seconds,
-with the bounded verdict queue proof at 65 s. Every
-unit also has a cover task (smtbmc with yices) that must reach its listed
-states: a tracked word leaving a full FIFO and one
-leaving after a rewind, a tracked verdict right after another one and a
-passed entry being freed, a grant after a wait of exactly 7 others and grants
-after a speculative frame end and after a message end, a good speculative
-frame after a stalled last beat and a marked one taken at its first offer.
+``make formal-pieces`` with two jobs that passed all 36 pieces of both
+blocks (25 SymbiYosys tasks and 11 Verilator runs) in 5 minutes 16 seconds.
+An earlier run gave 65 s for the verdict queue proof. Every unit also has a
+cover task (smtbmc with yices) that must reach its listed states: a tracked
+word leaving a full FIFO and one leaving after a rewind, a tracked verdict
+right after another one and a passed entry being freed, a grant after a wait
+of exactly 7 others and grants after a speculative frame end and after a
+message end, a good speculative frame after a stalled last beat and a marked
+one taken at its first offer, and an advancing ACK in the cycle of a good
+frame end.
 
 The verdict queue proof is bounded. That no verdict is lost rests on the fact
 that a full queue leaves no free entry, which is a counting argument over 32
-distinct entries. k-induction (smtbmc with yices) timed out after 10 minutes
-at depth 3 and made no progress in shorter runs at depths 1 and 2, and two
-abc pdr runs were stopped after about 10 minutes each, with and without the
-queue invariants. We bounded the proof at 13 cycles after reset, which runs
+distinct entries. With k-induction (smtbmc with yices) the proof timed out
+after 10 minutes at depth 3 and made no progress in shorter runs at depths 1
+and 2, and two abc pdr runs were stopped after about 10 minutes each, with
+and without the queue invariants. We bounded the proof at 13 cycles after reset, which runs
 in about a minute. Thirteen cycles hold at most 12 first beats, so the queue
 never fills within the bound. The Verilator run covers the full queue (see
 below), and its SVA includes the invariants of the queue.
@@ -785,6 +795,14 @@ The harnesses assume only what the neighbouring units guarantee:
        beat is taken, and the kill select names at most one connection
    * - prg_oe_txin
      - none after reset
+   * - prg_oe_conn
+     - events name connection 0 only; a summary at most every other cycle;
+       OPEN only while not live, DRAIN only while established, ABORT only
+       while live; a grant only while live, of 1 to 256 bytes, and only while
+       the granted bytes stay within the largest send buffer; the bytes that
+       a frame end and a rollback of one cycle give back or send are at most
+       the granted bytes not yet sent; segment fields, timer settings, time
+       base and heads are otherwise free
 
 We checked that each harness fails on small faults, by proving copies of the
 RTL with one line changed:
@@ -824,6 +842,12 @@ RTL with one line changed:
    * - prg_oe_txin
      - a dropped speculative message takes no entry
      - one_waiting_entry_per_owed_verdict, verdict_ready_when_owed
+   * - prg_oe_conn
+     - an ACK above snd_nxt is taken as an advance
+     - the induction no longer closes, on late_ack_between_una_and_nxt
+   * - prg_oe_conn
+     - a rollback adds its length to snd_gnt
+     - the induction no longer closes, on snd_una_not_past_snd_nxt
 
 Each harness also runs in Verilator for 200,000 cycles on seed 1 with random
 resets, and fails if its named events stay below a minimum:
@@ -855,6 +879,14 @@ resets, and fails if its named events stay below a minimum:
        speculative, phases with verdicts withheld, closes and reopens
      - 2,372 tracked verdicts, 2,371 tracked entries freed, and 66,039
        cycles with all 32 verdicts owed
+   * - prg_oe_conn
+     - OPEN at random sequence numbers (a quarter of them just below 2^32),
+       grants up to the send buffer, good and aborted frame ends and
+       rollbacks within the granted bytes, ACKs around snd_una and snd_nxt
+       every other cycle at most, a timer that expires, rare ABORTs, resets
+       held for two cycles
+     - 42,509 advancing ACKs, 64,346 good frame ends, and 32,118 rollbacks
+       and aborted frames
 
 The frame-end, discard and close ports of the verdict table are free in the
 proof, but the Verilator run drives only closes, because the table's own
@@ -863,9 +895,12 @@ assertions require that a frame end or discard names a held entry.
 These are not proved:
 
 - The send buffer and its walk (descriptor order, no overwrite of a live
-  descriptor, one release per message), the connection table (snd_una
-  never passing snd_nxt), the receive parser and the receive output's
-  realignment have no proof.
+  descriptor, one release per message), the receive parser and the receive
+  output's realignment have no proof.
+- The connection table is proved for its send sequence fields only, and
+  with events of one connection. That snd_nxt stays within snd_una plus the
+  peer's window, the receive sequence, the timers and the lifecycle are
+  tested in simulation.
 - The frame builder is proved at its output register only. That the builder
   offers every beat of a frame without a gap, which depends on the payload
   sum arriving in time, is assumed there and tested in simulation.
@@ -938,7 +973,7 @@ Running
    * - ``make test``
      - both of the above beside the gate's tests
    * - ``make formal``
-     - the engine's eight SymbiYosys tasks and four Verilator runs beside
+     - the engine's ten SymbiYosys tasks and five Verilator runs beside
        the gate's, FORMAL_JOBS at a time; a single piece runs as, for
        example, ``make formal-proof-prg_oe_txin-bounded`` or
        ``make formal-sim-prg_oe_sched``
@@ -1048,9 +1083,10 @@ What is not covered yet
 - Coverage. The engine's tests run on plain builds, and no line, branch or
   cover-point figure is collected for the engine. There is no coverage
   closure for it.
-- Formal. Four units have proofs, and the verdict queue's is bounded at 13
-  cycles (see Formal proofs). The send buffer, the connection table, the
-  receive parser and output, the registers and the top have none.
+- Formal. Five units have proofs, and the verdict queue's is bounded at 13
+  cycles (see Formal proofs). The send buffer, the receive parser and
+  output, the registers and the top have none, and the connection table's
+  proof covers its send sequence fields only.
 - Layout. This plan has no layout result of the engine's current RTL.
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
   mutants`` runs them beside the gate's. Their results on the current RTL are

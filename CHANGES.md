@@ -40,9 +40,10 @@ specification, tests and synthesis target. Its ID register reads 0x50524F01.
   counterexamples set the release rule, the timer after a same-cycle frame
   end, the close of a frame whose last beat is already offered and the end of
   a drain with an ACK pending.
-- SymbiYosys proofs of the receive FIFO, the scheduler and the MAC output
-  register, and a bounded proof of the verdict queue, each with a Verilator
-  run of its properties (`make formal`).
+- SymbiYosys proofs of the receive FIFO, the scheduler, the MAC output
+  register and the connection table's send sequence fields, and a bounded
+  proof of the verdict queue, each with a Verilator run of its properties
+  (`make formal`).
 
 ## 1.0.1
 

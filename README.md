@@ -173,7 +173,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys reads each block whole; no latch, loop, undriven or multiply driven net |
 | `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets with coverage collected, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, and the gate in front of the engine (dv/adapter) |
 | `make coverage` | line and branch coverage of the gate from the data `make test` left, 90% required, and the interaction bins |
-| `make formal` | SymbiYosys proofs of the gate and of four engine units at small sizes, and the same properties in Verilator |
+| `make formal` | SymbiYosys proofs of the gate and of five engine units at small sizes, and the same properties in Verilator |
 | `make mutants` | the gate's 59 deliberate one-line RTL faults in two draws and the engine's 30, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the gate's default build on ASAP7 and a timing report |
 | `make synth-oe` | the same for the engine's default build, with its own constraints and path classes |
@@ -256,7 +256,7 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
 | Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files. After the CI time-outs the five connsched rows (OE09, OE10, OE11, OE24, OE25) ran again with the 900 s limit: 5 killed in 1,097 s with five jobs | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress | 8 of 8 tasks (4 proofs and 4 cover tasks) and 4 of 4 Verilator runs pass in 84 s with two jobs, and all 33 pieces of both blocks in 5 minutes 46 seconds: receive FIFO, scheduler and MAC output register unbounded (abc pdr), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
+| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within a `make formal-pieces` run of both blocks that passed 36 of 36 pieces in 5 minutes 16 seconds with two jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
@@ -315,7 +315,7 @@ connections, 4,096 bytes) unless the row says otherwise.
   them at three jobs on a shared machine; the engine's rows tested with the
   connsched bench each need five to six minutes. The rows were not moved to
   shorter tests.
-- The engine has no coverage closure, and formal proofs of four units only,
+- The engine has no coverage closure, and formal proofs of five units only,
   the verdict queue's bounded at 13 cycles. It has not been placed or
   routed. Its synthesis figures have no wires, and hold is not repaired at
   that step.
