@@ -3,12 +3,12 @@
 # so a failed, undecided or timed-out proof stops make.
 FORMAL_BUILD ?= $(abspath $(BUILD)/formal)
 # The longest come first so that the parallel jobs finish close together.
-FORMAL_PROOFS := prg_ingress/orders prg_oot/wide prg_ledger/wide prg_oot/prove \
-	prg_ingress/reports prg_egress/prove prg_ledger/prove prg_oot/cover prg_ingress/slots \
-	prg_egress/cover prg_ledger/cover prg_ingress/cover prg_fifo/depth3 prg_fifo/depth4 \
-	prg_fifo/cover prg_oe_rxfifo/prove prg_oe_rxfifo/cover \
-	prg_oe_txin/bounded prg_oe_sched/prove prg_oe_sched/cover prg_oe_txin/cover \
-	prg_oe_conn/prove prg_oe_txframe_out/prove prg_oe_conn/cover prg_oe_txframe_out/cover
+FORMAL_PROOFS := prg_ingress/orders prg_oe_txin/bounded prg_oe_conn/prove prg_oot/wide \
+	prg_ledger/wide prg_oot/prove prg_ingress/reports prg_egress/prove prg_oe_rxfifo/prove \
+	prg_ledger/prove prg_oe_sched/prove prg_oot/cover prg_oe_txin/cover prg_ingress/slots \
+	prg_oe_sched/cover prg_egress/cover prg_ledger/cover prg_ingress/cover \
+	prg_oe_txframe_out/prove prg_oe_conn/cover prg_oe_txframe_out/cover prg_oe_rxfifo/cover \
+	prg_fifo/depth3 prg_fifo/depth4 prg_fifo/cover
 
 # Recipe variables are escaped so that they are read when the recipe runs.
 define formal_proof_rule
