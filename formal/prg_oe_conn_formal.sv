@@ -104,8 +104,8 @@ module prg_oe_conn_formal
   assign unsent_span  = view[0].snd_gnt - view[0].snd_nxt;
 
   // FRAME EVENTS
-  // The scheduler grants only inside the window, and the frame builder ends or gives back no
-  // more bytes than were granted.
+  // The scheduler grants no more than the send buffer holds, and the frame builder ends or
+  // gives back no more bytes than were granted.
   logic             done_current;
   logic [SEQ_W-1:0] granted_bytes;
   logic [SEQ_W-1:0] returned_bytes;
