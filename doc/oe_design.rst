@@ -292,6 +292,9 @@ A live connection presents one frame kind at a time, in this order:
 - a pure ACK, when the pending ACK is set and no frame of the connection is
   in flight.
 
+While the send buffer flags resends owed for the connection, only a
+retransmission is presented.
+
 The window room is snd_una + snd_wnd - snd_gnt, registered from the view, so
 the check in the arbitration cycle is one small compare. The arbiter sees a
 single OR of the four requests per connection. Connections are served round
@@ -458,6 +461,8 @@ turns.
      - the message is presented as the retransmission head until its grant
        event takes it or snd_una covers it, and the cursor then moves on
 
+A walk in any state stops when snd_una reaches the limit.
+
 The descriptor holds no sequence number, so the walk carries the number of
 the message at its cursor and adds the length of every message it passes.
 Every message below the limit has ended good, so its descriptor is written
@@ -484,14 +489,32 @@ Scheduling
 A retransmission goes ahead of every other frame of its connection. The
 retransmission head is refreshed through the descriptor RAM after a take, so
 prg_oe_sched ignores it in the grant-event cycle and the two after it. The
-send buffer shows no head between the messages of a walk and for a few
-cycles after its start, so the scheduler also holds the connection's other
-frames while the view says resends are still owed:
+walk shows no head between its messages and for a few cycles after its
+start, so the head alone cannot tell whether resends are still owed.
 
-- from a go-back start, seen as a higher retry count, until the last resend
-  granted reaches the recover point or the go-back flag clears;
-- from a fast retransmission start, seen as a third duplicate ACK outside a
-  go-back, until its resend is taken or the count is cleared.
+Each walk therefore keeps a flag, ``owed_r``, and ``o_resend_owed`` is the
+OR of the flag and the start input, so the scheduler holds the connection's
+other frames from the cycle the start reaches the send buffer, the same
+cycle in which the view first shows the go-back or the third duplicate ACK.
+The flag clears in the cycle after any of these:
+
+- the walk passes a message whose end is at or past the limit, because a
+  grant event takes it or snd_una covers it;
+- the walk goes idle, because snd_una reaches the limit, or the walk stops at
+  the send pointer, the message in progress, a restored head or a dropped
+  message;
+- the connection opens or closes.
+
+The messages below the limit are contiguous in sequence space, so covering
+them all moves snd_una to the limit. The limit compare and the end compare
+each take one 32-bit subtract from registers, and the flag is a register, so
+nothing is added to the arbitration path. A walk that shows a head always
+has its flag set (``shown_while_owed``).
+
+A fast retransmission's limit is snd_una + 1, so any ACK that advances snd_una
+stops its walk, also one that ends inside the message. A go-back walk sees no
+change from that stop, because every message below the recover point is
+covered once snd_una reaches it.
 
 A retransmission frame carries the sequence number of the message's first
 send, the current rcv_nxt and the payload sum from the descriptor. It is

@@ -9,6 +9,7 @@ module prg_oe_sched
     // HEADS AND CONNECTION STATE
     input  msg_head_t                        i_head             [CONNECTIONS],
     input  retx_head_t                       i_retx_head        [CONNECTIONS],
+    input  logic           [CONNECTIONS-1:0] i_resend_owed,
     input  verdict_state_e                   i_verdict_state    [   VERDICTS],
     input  conn_view_t                       i_conn_view        [CONNECTIONS],
     input  logic           [CONNECTIONS-1:0] i_close,
@@ -277,14 +278,6 @@ module prg_oe_sched
     logic [GENERATION_W-1:0] generation_r;
     logic [RETX_STALE_CYCLES-1:0] retx_taken_r;
     logic [SEQ_W-1:0] probe_seq_r;
-    logic [RETRY_W-1:0] retries_r;
-    logic dup_third_r;
-    logic [SEQ_W-1:0] resent_end_r;  // end of the last retransmission granted
-    logic [SEQ_W-1:0] resent_behind;
-    logic go_back_started_r;
-    logic go_back_owed_r;
-    logic fast_owed_r;
-    logic resend_owed;
 
     msg_head_t head;
     retx_head_t retx;
@@ -369,59 +362,25 @@ module prg_oe_sched
     assign fits = room_large_r || {1'b0, room_low_r} >= head.length;
 
     // The retransmission head is refreshed after a take through the descriptor RAM, so it is
-    // ignored in the grant event cycle and the two after it. Other frames of the connection
-    // wait meanwhile, so that a retransmission still due goes ahead of them.
+    // ignored in the grant event cycle and the two after it. The send buffer flags the
+    // resends still owed, from the start until none before the limit is left, and the
+    // connection's other frames wait for them.
     assign retx_stale = retx_taken_now || retx_taken_r != '0;
     assign retx_request[conn] = live[conn] && !unresolved && !retx_stale && retx.valid
         && retx.generation == view.generation;
-    assign retx_first = retx_request[conn] || retx_stale || resend_owed;
-
-    // RESENDS OWED
-    // Between the messages of a walk, and for a few cycles after its start, the send buffer
-    // shows no head, so the connection's other frames are held while the view says that bytes
-    // before the recover point are still to be resent. A go-back start shows as a higher retry
-    // count, and a fast retransmission as a third duplicate ACK outside a go-back.
-    logic go_back_start;
-    logic fast_start;
-
-    assign go_back_start = live[conn] && view.retries != retries_r && view.retries != '0;
-    assign fast_start = live[conn] && view.dup_count == '1 && !dup_third_r && !view.go_back;
-    assign resend_owed = go_back_start || go_back_started_r || go_back_owed_r || fast_start
-        || fast_owed_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || restart) begin
-        go_back_started_r <= 1'b0;
-        go_back_owed_r    <= 1'b0;
-        fast_owed_r       <= 1'b0;
-      end else begin
-        go_back_started_r <= go_back_start;
-        go_back_owed_r <= view.go_back && resent_behind[SEQ_W-1];
-        if (fast_start) begin
-          fast_owed_r <= 1'b1;
-        end else if (retx_taken_now || view.dup_count != '1) begin
-          fast_owed_r <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      retries_r   <= view.retries;
-      dup_third_r <= view.dup_count == '1;
-      if (go_back_start) begin
-        resent_end_r <= view.snd_una;
-      end else if (retx_taken_now) begin
-        resent_end_r <= grant_r.seq + SEQ_W'(grant_r.length);
-      end
-    end
-
-    // Negative while the last resend ends below the recover point
-    assign resent_behind = resent_end_r - view.recover;
+    assign retx_first = retx_request[conn] || i_resend_owed[conn];
 
     // A message whose frame was aborted for a late verdict is sent again only after a pass,
     // because another speculative frame would most likely be late as well.
     assign retry_held = aborted_r && head.desc == aborted_desc_r && head.spec && !passed;
     assign head_late[conn] = aborted_r && aborted_late_r && head.desc == aborted_desc_r;
+
+    // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
+    // an acknowledgement, and a second ACK of the same number would count at the peer as a
+    // duplicate ACK.
+    logic ack_ready;
+
+    assign ack_ready = live[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
 
     assign message_request[conn] = live[conn] && !opened && !busy && !retx_first && head.valid
         && head_current && head.due && !cancelled && !dropped && fits && !retry_held;
@@ -431,13 +390,6 @@ module prg_oe_sched
     assign probe_ready = live[conn] && !opened && !busy && !retx_first && view.probe
         && !probe_taken_now;
     assign probe_request[conn] = probe_ready && !message_request[conn];
-
-    // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
-    // an acknowledgement, and a second ACK of the same number would count at the peer as a
-    // duplicate ACK.
-    logic ack_ready;
-
-    assign ack_ready = live[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
     assign ack_request[conn] = ack_ready && !probe_ready && !message_request[conn];
 
     // The arbiter needs only whether the connection has a frame, so the late message request
@@ -597,10 +549,14 @@ module prg_oe_sched
     assign unused_view = ^{
       view.snd_nxt,
       view.fin_received,
+      view.go_back,
       view.probe_wanted,
+      view.dup_count,
+      view.retries,
       view.backoff,
       view.timer_running,
-      view.timer_ticks
+      view.timer_ticks,
+      view.recover
     };
 
     // ASSERTIONS
@@ -634,6 +590,11 @@ module prg_oe_sched
     grant_only_when_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         conn_load[conn] |-> live[conn] && !i_close[conn]);
+
+    nothing_ahead_of_owed_resends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_resend_owed[conn] |-> !message_request[conn] && !probe_request[conn]
+        && !ack_request[conn]);
 
     retransmission_head_refreshed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -110,6 +110,7 @@ module prg_oe_top
   logic            [  CONNECTIONS-1:0] retransmit_start;
   logic            [  CONNECTIONS-1:0] retransmit_single;
   retx_head_t                          retx_head         [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] resend_owed;
   logic            [  CONNECTIONS-1:0] conn_empty;
 
   // Message path
@@ -248,6 +249,7 @@ module prg_oe_top
       .i_retransmit_start (retransmit_start),
       .i_retransmit_single(retransmit_single),
       .o_retx_head        (retx_head),
+      .o_resend_owed      (resend_owed),
       .o_empty            (conn_empty),
       .o_events           (txbuf_events),
       .i_read_valid       (read_valid),
@@ -263,6 +265,7 @@ module prg_oe_top
       .i_rst_n            (i_rst_n),
       .i_head             (head),
       .i_retx_head        (retx_head),
+      .i_resend_owed      (resend_owed),
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),

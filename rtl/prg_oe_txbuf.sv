@@ -37,6 +37,7 @@ module prg_oe_txbuf
     input  logic          [  CONNECTIONS-1:0] i_retransmit_start,
     input  logic          [  CONNECTIONS-1:0] i_retransmit_single,
     output retx_head_t                        o_retx_head        [CONNECTIONS],
+    output logic          [  CONNECTIONS-1:0] o_resend_owed,
     output logic          [  CONNECTIONS-1:0] o_empty,
     output txbuf_events_t                     o_events,
     // PAYLOAD READ
@@ -509,6 +510,7 @@ module prg_oe_txbuf
         .i_retransmit_start  (i_retransmit_start[conn]),
         .i_retransmit_single (i_retransmit_single[conn]),
         .o_retx_head         (o_retx_head[conn]),
+        .o_resend_owed       (o_resend_owed[conn]),
         .o_accepted_after    (accepted_after)
     );
 

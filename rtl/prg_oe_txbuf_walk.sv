@@ -82,6 +82,7 @@ module prg_oe_txbuf_walk
     input logic i_retransmit_start,
     input logic i_retransmit_single,
     output retx_head_t o_retx_head,
+    output logic o_resend_owed,
     output logic [RING_W-1:0] o_accepted_after  // held messages that ended ok after this cycle
 );
 
@@ -538,6 +539,7 @@ module prg_oe_txbuf_walk
   logic cursor_is_current;
   logic covered;
   logic beyond_limit;
+  logic limit_reached;
   walk_state_e walk_state_nxt;
   logic pass_candidate;  // the cursor moves past the candidate and adds its length
   logic [RING_W-1:0] cursor_nxt;
@@ -549,6 +551,7 @@ module prg_oe_txbuf_walk
       || (restored_r && restored_desc_r == DESC_INDEX_W'(cursor_r));
   assign covered = !seq_before(i_snd_una, candidate_end_r);
   assign beyond_limit = !seq_before(cursor_seq_r, limit_r);
+  assign limit_reached = !seq_before(i_snd_una, limit_r);
 
   candidate_t candidate_load;
 
@@ -608,6 +611,12 @@ module prg_oe_txbuf_walk
       end
     end
 
+    // An ACK at or past the limit leaves nothing to resend. For a fast retransmission it is
+    // the advancing ACK that withdraws it, even when it ends inside the message.
+    if (walk_state_r != WALK_IDLE && limit_reached) begin
+      walk_state_nxt = WALK_IDLE;
+    end
+
     if (i_retransmit_start) begin
       walk_state_nxt = WALK_NEED;
       cursor_nxt = release_nxt;
@@ -658,6 +667,25 @@ module prg_oe_txbuf_walk
       candidate_end_r  <= cursor_seq_r + SEQ_W'(load_data.length);
     end
   end
+
+  // RESENDS OWED
+  // Set by the start itself and cleared once no message before the limit is left to resend,
+  // so the scheduler holds the connection's other frames for exactly that long. The walk
+  // shows no head between its messages, which is why the head alone cannot tell.
+  logic owed_r;
+  logic last_passed;
+
+  assign last_passed = pass_candidate && !seq_before(candidate_end_r, limit_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || empty_here) begin
+      owed_r <= 1'b0;
+    end else begin
+      owed_r <= i_retransmit_start || (owed_r && walk_state_nxt != WALK_IDLE && !last_passed);
+    end
+  end
+
+  assign o_resend_owed = i_retransmit_start || owed_r;
 
   always_comb begin
     o_retx_head.valid       = walk_state_r == WALK_SHOW;
@@ -787,6 +815,12 @@ module prg_oe_txbuf_walk
   flight_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || empty_here)
       (retx_take_here |-> flight_r != '1) and (retx_done_here |-> flight_r != '0));
+
+  shown_while_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_state_r == WALK_SHOW |-> owed_r);
+
+  owed_while_walking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r |-> walk_state_r != WALK_IDLE);
 
   accepted_within_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted_r <= held);

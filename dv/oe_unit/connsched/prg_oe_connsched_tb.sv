@@ -44,6 +44,7 @@ module prg_oe_connsched_tb
   conn_setup_t                      conn_setup        [CONNECTIONS];
   logic           [CONNECTIONS-1:0] txbuf_empty;
   retx_head_t                       retx_head         [CONNECTIONS];
+  logic           [CONNECTIONS-1:0] resend_owed;
   logic           [CONNECTIONS-1:0] close;
   close_reason_e                    close_reason      [CONNECTIONS];
   logic           [CONNECTIONS-1:0] retransmit_start;
@@ -63,6 +64,7 @@ module prg_oe_connsched_tb
       .i_rst_n            (rst_n),
       .i_head             (head),
       .i_retx_head        (retx_head),
+      .i_resend_owed      (resend_owed),
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),
@@ -118,8 +120,9 @@ module prg_oe_connsched_tb
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // The timers never run out within a test, nothing is resent, and the send buffer is never
-  // reported empty, so no connection closes. The table's own testbench covers those rules.
+  // The timers never run out within a test, no retransmission head is shown, and the send
+  // buffer is never reported empty, so no connection closes. The table's own testbench covers
+  // those rules. The flag of resends owed is driven by the bench, as the send buffer would.
   localparam int RCV_WINDOW = 2048;
 
   assign timer_config = '{timeout: '1, backoff_limit: '0, retry_limit: '1};
@@ -260,6 +263,8 @@ module prg_oe_connsched_tb
   bit expect_late;
   segment_effect_t arriving;  // effects of the summary of the previous cycle
 
+  longint resend_until[CONNECTIONS];  // resends owed up to this cycle
+  bit [CONNECTIONS-1:0] resend_before;  // flag driven in the previous cycle
   longint done_at[CONNECTIONS];  // last frame end of each connection
   bit done_good[CONNECTIONS];
   longint now;
@@ -271,6 +276,7 @@ module prg_oe_connsched_tb
   int count_rollbacks, count_aborts, count_late, count_cut_through, count_deliver, count_trim;
   int count_old, count_out_of_order, count_acks_advanced, count_window_updates;
   int count_pending_kept, count_pending_cleared, count_wraps, count_spec_waits;
+  int count_resend_holds;
   longint max_wait;
 
   // KNOBS
@@ -286,6 +292,7 @@ module prg_oe_connsched_tb
   int p_stall = 20;
   int p_late = 15;
   int p_cancel = 20;
+  int p_resend = 1;
   int head_delay = 2;
   bit [CONNECTIONS-1:0] traffic_mask = '1;
 
@@ -332,6 +339,7 @@ module prg_oe_connsched_tb
     message = messages[id];
     if (!view.established) return "not established";
     if (view.spec_frame >= 0 || view.part_frame >= 0) return "unresolved frame";
+    if (resend_before[conn]) return "resends owed";
     if (message.take_seen || message.discard_seen) return "head already taken";
     if (at < message.due_at) return "start time not reached";
     if (message.end_at <= at && !message.ok) return "dropped";
@@ -363,6 +371,7 @@ module prg_oe_connsched_tb
     conn_model_t view = previous[conn];
     if (!view.established || view.spec_frame >= 0 || view.part_frame >= 0) return 1'b0;
     if (!view.pending || view.in_flight != 0) return 1'b0;
+    if (resend_before[conn]) return 1'b0;
     if (gnt_event_at[conn] >= at - 1) return 1'b0;
     if (abort_at[conn] == at - 1) return 1'b0;
     return 1'b1;
@@ -853,7 +862,8 @@ module prg_oe_connsched_tb
       end
       FRAME_ACK: begin
         if (!previous[conn].established || !previous[conn].pending || previous[conn].in_flight != 0
-            || previous[conn].spec_frame >= 0 || previous[conn].part_frame >= 0) begin
+            || previous[conn].spec_frame >= 0 || previous[conn].part_frame >= 0
+            || resend_before[conn]) begin
           fail($sformatf("pure ACK of connection %0d without its conditions", conn));
         end
         if (message_eligible(conn, at, 1'b1)) begin
@@ -1278,6 +1288,16 @@ module prg_oe_connsched_tb
       if (model[conn].established && traffic_mask[conn]) random_summary(conn);
     end
 
+    // Resends owed hold the connection's other frames for a while
+    if (chance(p_resend)) begin
+      int conn = $urandom_range(CONNECTIONS - 1);
+      if (resend_until[conn] < now) begin
+        resend_until[conn] = now + $urandom_range(0, 40);
+        resend_owed[conn]  = 1'b1;
+        count_resend_holds++;
+      end
+    end
+
     if (chance(p_host) && host_frames.size() < 3) begin
       host_arrival = 1'b1;
       host_arrival_beats = $urandom_range(4, LONGEST_HOST_FRAME);
@@ -1296,6 +1316,7 @@ module prg_oe_connsched_tb
     #1;
     if (engine_on) begin
       now++;
+      resend_before = resend_owed;
       apply_events();
       check_views();
       check_results();
@@ -1323,6 +1344,7 @@ module prg_oe_connsched_tb
       show_heads();
       shown_before = shown;
       drive_ends();
+      for (int conn = 0; conn < CONNECTIONS; conn++) resend_owed[conn] = now <= resend_until[conn];
       ->cycle_begin;
       #1;
       if (random_on) random_cycle();
@@ -1376,6 +1398,7 @@ module prg_oe_connsched_tb
     for (int index = 0; index < VERDICTS; index++) verdict_state[index] = VERDICT_FREE;
     host_pending = 1'b0;
     grant_ready  = 1'b0;
+    resend_owed  = '0;
     repeat (3) @(posedge clk);
     #1;
     checks++;
@@ -1406,12 +1429,14 @@ module prg_oe_connsched_tb
       eligible_since[conn] = -1;
       done_at[conn] = -1;
       done_good[conn] = 1'b0;
+      resend_until[conn] = -1;
       others_since[conn] = 0;
       hosts_since[conn] = 0;
     end
     previous = model;
     earlier = model;
     shown_before = shown;
+    resend_before = '0;
     for (int index = 0; index < VERDICTS; index++) begin
       table_state[index] = VERDICT_FREE;
       table_done[index]  = 1'b0;
@@ -1666,6 +1691,38 @@ module prg_oe_connsched_tb
       drain();
     end
     ideal_mac = 1'b0;
+  endtask
+
+  // Resends owed hold the connection's new messages and pure ACKs, while other connections
+  // are served. The held message is granted in the first cycle after the flag drops.
+  task automatic test_resend_owed();
+    longint at;
+    int conn = 1;
+    int other = 3 % CONNECTIONS;
+    bit held_granted = 1'b0;
+    bit other_granted = 1'b0;
+    open_all();
+    drain();
+    resend_until[conn] = now + 60;
+    resend_owed[conn]  = 1'b1;
+    void'(start_message(conn, 64, 1'b0, 1'b1, 0, 0, 1, 1'b1));
+    send_summary(conn, model[conn].rcv, model[conn].nxt, 1000, FLAGS_ACK, 10, 1'b1, 1'b1, 1'b1);
+    steps(6);
+    void'(start_message(other, 64, 1'b0, 1'b1, 0, 0, 1, 1'b1));
+    while (now <= resend_until[conn]) begin
+      if (grant_event_valid && int'(grant_event.conn) == conn) held_granted = 1'b1;
+      if (grant_event_valid && int'(grant_event.conn) == other) other_granted = 1'b1;
+      step();
+    end
+    expect_equal("frames of a connection granted while resends are owed", held_granted, 0);
+    expect_equal("another connection granted meanwhile", other_granted, 1);
+    wait_grant(conn, FRAME_MESSAGE, 10, at);
+    checks++;
+    if (at - resend_until[conn] > 2) begin
+      fail($sformatf(
+           "held message granted %0d cycles after the flag dropped", at - resend_until[conn] - 1));
+    end
+    drain();
   endtask
 
   // A connection with an unresolved frame is not granted, pure ACKs included; others are.
@@ -2011,12 +2068,14 @@ module prg_oe_connsched_tb
       "random": test_random(int'(cycles));
       "reset": test_reset();
       "late_cancel_stall": test_late_cancel_stall();
+      "resend_owed": test_resend_owed();
       "all": begin
         test_grant_timing();
         test_back_to_back();
         test_rollback();
         test_pending_ack();
         test_unresolved();
+        test_resend_owed();
         test_ack_window();
         test_receive_table();
         test_random(int'(cycles));
@@ -2035,6 +2094,7 @@ module prg_oe_connsched_tb
         "ACKs advanced %0d across the wrap %0d window updates %0d; pending ACK cleared %0d kept %0d",
         count_acks_advanced, count_wraps, count_window_updates, count_pending_cleared,
         count_pending_kept);
+    $display("resend holds %0d", count_resend_holds);
     if (test == "random" && (count_message_grants == 0 || count_ack_grants == 0
         || count_host_grants == 0 || count_discards == 0 || count_rollbacks == 0
         || count_aborts == 0 || count_late == 0 || count_cut_through == 0 || count_trim == 0

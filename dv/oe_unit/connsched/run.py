@@ -12,7 +12,8 @@ KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 RTL = ["prg_oe_pkg.sv", "prg_oe_sched.sv", "prg_oe_conn.sv"]
 TOP = "prg_oe_connsched_tb"
 TESTS = ["grant_timing", "back_to_back", "rollback", "pending_ack", "unresolved", "ack_window",
-         "receive_table", "fairness", "worst_case_wait", "random", "reset", "late_cancel_stall"]
+         "receive_table", "fairness", "worst_case_wait", "random", "reset", "late_cancel_stall",
+         "resend_owed"]
 CONFIGS = {
     "small": dict(CONNECTIONS=4),
     "default": dict(CONNECTIONS=8),

@@ -54,6 +54,7 @@ module prg_oe_txbuf_tb
   logic          [  CONNECTIONS-1:0] retransmit_start;
   logic          [  CONNECTIONS-1:0] retransmit_single;
   retx_head_t                        retx_head         [CONNECTIONS];
+  logic          [  CONNECTIONS-1:0] resend_owed;
   logic          [  CONNECTIONS-1:0] empty;
   txbuf_events_t                     events;
 
@@ -89,6 +90,7 @@ module prg_oe_txbuf_tb
       .i_retransmit_start (retransmit_start),
       .i_retransmit_single(retransmit_single),
       .o_retx_head        (retx_head),
+      .o_resend_owed      (resend_owed),
       .o_empty            (empty),
       .o_events           (events),
       .i_read_valid       (read_valid),
@@ -177,6 +179,8 @@ module prg_oe_txbuf_tb
   longint retx_key[CONNECTIONS];
   int retx_since[CONNECTIONS];
   int retx_bound[CONNECTIONS];
+  longint owed_since[CONNECTIONS];  // resends flagged while the model has none, from this cycle
+  bit taken_last[CONNECTIONS];  // the last message to resend was taken in the previous cycle
   int unsettled_releases[CONNECTIONS];
   int activity_at[CONNECTIONS];
 
@@ -245,6 +249,7 @@ module prg_oe_txbuf_tb
   int count_end_with_load, count_orphan, count_due_late, count_room_low;
   int count_retx_start, count_retx_single, count_retx_take, count_retx_late_take;
   int count_retx_void_skip, count_retx_withdrawn, count_retx_restart, count_retx_held;
+  int count_owed_lag, count_owed_last_take;
   int count_retx_read, count_close, count_close_events, count_multi_close, count_reopen;
   int count_empty_seen, count_wrap_seq;
 
@@ -354,8 +359,10 @@ module prg_oe_txbuf_tb
   endfunction
 
   // The message the retransmission head must show, as an index into the ring, or -1
+  // An ACK at or past the limit leaves nothing to resend, and withdraws a fast retransmission.
   function automatic int expected_retx(int conn);
     if (!walk_on[conn]) return -1;
+    if (!seq_before(snd_una(conn), walk_limit[conn])) return -1;
     foreach (ring[conn][i]) begin
       if (ring[conn][i].status == VOID) continue;
       if (ring[conn][i].status != SENT) return -1;
@@ -438,6 +445,31 @@ module prg_oe_txbuf_tb
            ));
       retx_since[conn] = now;
     end
+
+    // Resends owed: flagged while the model has a message to resend, and no longer than the
+    // walk takes to find that none is left. The take of the last one ends the flag at once.
+    checks++;
+    if (index >= 0 && !resend_owed[conn]) begin
+      fail($sformatf(
+           "connection %0d owes the resend of seq %h without the flag", conn, ring[conn][index].seq
+           ));
+    end
+    if (index < 0 && resend_owed[conn]) begin
+      if (owed_since[conn] < 0) owed_since[conn] = now;
+      if (taken_last[conn]) begin
+        fail($sformatf("connection %0d flags resends after the take of the last one", conn));
+      end
+      if (now > owed_since[conn] + retx_bound[conn]) begin
+        fail($sformatf(
+             "connection %0d flags resends with none left since cycle %0d", conn, owed_since[conn]
+             ));
+        owed_since[conn] = now;
+      end
+      count_owed_lag++;
+    end else begin
+      owed_since[conn] = -1;
+    end
+    if (taken_last[conn]) count_owed_last_take++;
   endtask
 
   // Empty may lag the model, which releases at once, but never leads it.
@@ -991,6 +1023,8 @@ module prg_oe_txbuf_tb
         walk_serial[conn]++;
         retx_bound[conn] = retransmit_bound(conn);
       end
+      taken_last[conn] = advance_now[conn] && !restart_now[conn] && !close_now[conn]
+          && expected_retx(conn) < 0;
       if (close_now[conn]) begin
         discard_expect_t expectation;
         expectation.reason = close_now_reason[conn];
@@ -1234,6 +1268,8 @@ module prg_oe_txbuf_tb
       retx_key[conn] = -1;
       retx_since[conn] = 0;
       retx_bound[conn] = RETX_SLACK;
+      owed_since[conn] = -1;
+      taken_last[conn] = 1'b0;
       unsettled_releases[conn] = 0;
       activity_at[conn] = 0;
       shown_valid[conn] = 1'b0;
@@ -1955,6 +1991,8 @@ module prg_oe_txbuf_tb
     $display("void skips %0d withdrawn %0d releases held %0d frame reads %0d sequence wraps %0d",
              count_retx_void_skip, count_retx_withdrawn, count_retx_held, count_retx_read,
              count_wrap_seq);
+    $display("resends flagged after the model had none %0d cycles, takes of the last resend %0d",
+             count_owed_lag, count_owed_last_take);
     $display("closes with messages %0d close counts %0d several in a cycle %0d reopens %0d",
              count_close, count_close_events, count_multi_close, count_reopen);
     $display("acked %0d discarded %0d, empty seen %0d", dut_acked_total, dut_discarded_total,
@@ -1966,7 +2004,7 @@ module prg_oe_txbuf_tb
         || count_retx_restart == 0 || count_retx_void_skip == 0 || count_retx_withdrawn == 0
         || count_retx_held == 0 || count_retx_read == 0 || count_close == 0
         || count_close_events == 0 || count_multi_close == 0 || count_reopen == 0
-        || count_empty_seen == 0 || count_wrap_seq == 0)
+        || count_empty_seen == 0 || count_wrap_seq == 0 || count_owed_last_take == 0)
       fail("a scenario of the test plan was not reached");
     if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     $display("PASS: %0d checks", checks);

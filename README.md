@@ -327,13 +327,6 @@ connections, 4,096 bytes) unless the row says otherwise.
   one connection, one close and one reopen, and leave out the retry limit,
   backoff, FIN and probes in the pipeline model (see the protocol model
   notes).
-- The scheduler holds a connection's new messages, probes and pure ACKs
-  while resends are owed, and it infers that from the connection's view
-  (retry count, duplicate ACKs, go-back bit and the last resend's end),
-  because the send buffer shows no resend for a few cycles after a walk
-  starts and after each take. An exact flag from the send buffer would
-  replace this. If the walk stops early, new messages of the connection wait
-  for the next ACK or expiry.
 - A close in the cycle in which a frame's last beat is first offered reaches
   `o_mac_tx_tuser` through a short AND-OR from the close pulse, beside the
   verdict table's multiplexer. Every earlier close arrives as a registered
