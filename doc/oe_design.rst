@@ -270,6 +270,10 @@ arbitrated at most every third cycle.
 A pure ACK further waits until no frame of its connection is between grant
 and frame end (``flight_r``). Each such frame carries an acknowledgement,
 and a second ACK of the same number would count at the peer as a duplicate.
+An owed ACK is such a pure ACK, requested ahead of new messages and probes.
+It is granted once ``flight_r`` is zero, and the view shows it cleared in the
+same cycle as ``flight_r`` drops after its good end, so it is never granted
+twice for one debt.
 
 A head whose frame was aborted for a late verdict is offered again only after
 a pass (``retry_held``), because a second speculative frame would most likely
@@ -286,6 +290,8 @@ A live connection presents one frame kind at a time, in this order:
 
 - a retransmission, when the send buffer shows a retransmission head of the
   live generation and no frame is unresolved;
+- an owed ACK, as a pure ACK frame, when the connection table shows the ACK
+  owed and no frame of the connection is in flight;
 - a new message, when it is not held, its head is valid, current and due,
   not cancelled or dropped, and the window room holds it;
 - a window probe, when the connection table requests one;
@@ -564,7 +570,7 @@ are decided in the connection's tick. A drain ends in the first tick in which
 the send buffer reports empty, the pending ACK is clear and no segment of the
 same cycle sets it, so the peer's last bytes are acknowledged first. When two closes meet in one cycle the command
 goes first, then the segment, then the tick. The close clears the pending ACK,
-FIN received, the go-back flag, the probe request and the duplicate count,
+the ACK owed, FIN received, the go-back flag, the probe request and the duplicate count,
 and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
 the reason, and every other unit acts on it:
 
@@ -742,6 +748,9 @@ second cycle reads them again.
      - set by a segment that must be answered and by a challenge ACK,
        cleared by a good frame end that carried the current rcv_nxt (a set
        wins over a clear) and by a close
+   * - ACK owed
+     - set by a frame end with the abort mark while the pending ACK is set
+       after that cycle, cleared by any good frame end, a close or OPEN
    * - FIN received
      - an in-order FIN
    * - duplicate count, go-back flag, recover point
@@ -772,7 +781,7 @@ three discard counters step by the count the send buffer reports in the
 cycle. The 16-bit TIME counter is also the time base of the due times and of
 the timer ticks. The STATE, TIMER and RETRANSMIT_LIMITS words are built from
 the field positions in prg_oe_pkg, with the probe-wanted flag in STATE
-bit 11.
+bit 11 and the ACK owed in bit 14.
 
 Memories
 --------

@@ -57,6 +57,7 @@ module prg_oe_conn
   logic        [       SEQ_W-1:0] recover_r     [CONNECTIONS];
   logic        [     SCALE_W-1:0] scale_r       [CONNECTIONS];
   logic                           pending_r     [CONNECTIONS];
+  logic                           owed_r        [CONNECTIONS];
   logic                           fin_r         [CONNECTIONS];
   logic                           go_back_r     [CONNECTIONS];
   logic                           probe_r       [CONNECTIONS];
@@ -473,6 +474,7 @@ module prg_oe_conn
     logic good_message;
     logic aborted_message;
     logic clear_pending;
+    logic aborted_frame;
     logic tick_here;
     logic expiry_here;
     logic reset_here;
@@ -495,6 +497,7 @@ module prg_oe_conn
     assign good_message = message_done && i_frame_done.good;
     assign aborted_message = message_done && !i_frame_done.good && !i_frame_done.dropped;
     assign clear_pending = done_here && i_frame_done.good && i_frame_done.ack == rcv_nxt_r[conn];
+    assign aborted_frame = done_here && !i_frame_done.good;
 
     // Closes, in the order command, segment, tick
     assign reset_here = segment_here && late_reset_r;
@@ -579,6 +582,7 @@ module prg_oe_conn
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         pending_r[conn]      <= 1'b0;
+        owed_r[conn]         <= 1'b0;
         fin_r[conn]          <= 1'b0;
         go_back_r[conn]      <= 1'b0;
         probe_r[conn]        <= 1'b0;
@@ -588,6 +592,7 @@ module prg_oe_conn
         probe_wanted_r[conn] <= probe_wanted && !closing;
         if (open_command[conn] || closing) begin
           pending_r[conn]   <= 1'b0;
+          owed_r[conn]      <= 1'b0;
           fin_r[conn]       <= 1'b0;
           go_back_r[conn]   <= 1'b0;
           probe_r[conn]     <= 1'b0;
@@ -597,6 +602,13 @@ module prg_oe_conn
             pending_r[conn] <= 1'b1;
           end else if (clear_pending) begin
             pending_r[conn] <= 1'b0;
+          end
+
+          // An aborted frame never reached the peer, so an ACK it carried is still owed
+          if (aborted_frame && (pending_r[conn] || (segment_here && late_set_pending))) begin
+            owed_r[conn] <= 1'b1;
+          end else if (done_here && i_frame_done.good) begin
+            owed_r[conn] <= 1'b0;
           end
           if (segment_here && late_fin) begin
             fin_r[conn] <= 1'b1;
@@ -716,6 +728,7 @@ module prg_oe_conn
       o_conn_view[conn].rcv_nxt       = rcv_nxt_r[conn];
       o_conn_view[conn].snd_wnd       = snd_wnd_r[conn];
       o_conn_view[conn].pending_ack   = pending_r[conn];
+      o_conn_view[conn].ack_owed      = owed_r[conn];
       o_conn_view[conn].fin_received  = fin_r[conn];
       o_conn_view[conn].go_back       = go_back_r[conn];
       o_conn_view[conn].probe         = probe_r[conn];
@@ -800,6 +813,9 @@ module prg_oe_conn
     state_change_with_close_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         live_before && !live[conn] |-> o_close[conn]);
+
+    ack_owed_with_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[conn] |-> pending_r[conn]);
 
     timer_only_when_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

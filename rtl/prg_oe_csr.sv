@@ -205,6 +205,7 @@ module prg_oe_csr
     words[CONN_REG_STATE][STATE_GO_BACK_BIT] = view.go_back;
     words[CONN_REG_STATE][STATE_PROBE_BIT] = view.probe_wanted;
     words[CONN_REG_STATE][STATE_DUP_COUNT_LSB+:DUP_COUNT_W] = view.dup_count;
+    words[CONN_REG_STATE][STATE_ACK_OWED_BIT] = view.ack_owed;
     words[CONN_REG_STATE][STATE_RETRIES_LSB+:RETRY_W] = view.retries;
     words[CONN_REG_STATE][STATE_BACKOFF_LSB+:BACKOFF_W] = view.backoff;
     words[CONN_REG_SND_UNA] = view.snd_una;

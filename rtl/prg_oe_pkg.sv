@@ -298,6 +298,7 @@ package prg_oe_pkg;
     logic [SEQ_W-1:0]        rcv_nxt;
     logic [SEQ_W-1:0]        snd_wnd;        // scaled
     logic                    pending_ack;
+    logic                    ack_owed;       // an aborted frame left the pending ACK unsent
     logic                    fin_received;
     logic                    go_back;        // snd_una below the recover point
     logic                    probe;          // window probe requested

@@ -78,6 +78,7 @@ module prg_oe_sched
   conn_mask_t                   message_request;
   conn_mask_t                   probe_request;
   conn_mask_t                   ack_request;
+  conn_mask_t                   owed_request;
   conn_mask_t                   any_request;
   conn_mask_t                   discard_request;
   conn_mask_t                   head_dropped;
@@ -377,18 +378,20 @@ module prg_oe_sched
 
     // A pure ACK waits until no frame of the connection is in flight. Every such frame carries
     // an acknowledgement, and a second ACK of the same number would count at the peer as a
-    // duplicate ACK.
+    // duplicate ACK. An ACK owed after an aborted frame goes ahead of new messages and probes.
     logic ack_ready;
 
     assign ack_ready = live[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
+    assign owed_request[conn] = ack_ready && view.ack_owed;
 
     assign message_request[conn] = live[conn] && !opened && !busy && !retx_first && head.valid
-        && head_current && head.due && !cancelled && !dropped && fits && !retry_held;
+        && head_current && head.due && !cancelled && !dropped && fits && !retry_held
+        && !owed_request[conn];
 
     // The connection table clears its probe request at the grant event, and the view shows
     // it one cycle later. The registered sequence number trails an OPEN by one cycle.
     assign probe_ready = live[conn] && !opened && !busy && !retx_first && view.probe
-        && !probe_taken_now;
+        && !probe_taken_now && !owed_request[conn];
     assign probe_request[conn] = probe_ready && !message_request[conn];
     assign ack_request[conn] = ack_ready && !probe_ready && !message_request[conn];
 
@@ -590,6 +593,10 @@ module prg_oe_sched
     grant_only_when_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         conn_load[conn] |-> live[conn] && !i_close[conn]);
+
+    owed_ack_before_new_frames :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        owed_request[conn] |-> !message_request[conn] && !probe_request[conn] && ack_request[conn]);
 
     nothing_ahead_of_owed_resends :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -54,7 +54,7 @@ SUMMARY = Layout(("conn", 5), ("seq", 32), ("ack", 32), ("window", 16), ("flags"
 DECISION = Layout(("deliver", 1), ("conn", 5), ("skip", 11), ("bytes", 11))
 RELEASE = Layout(("conn", 5), ("bytes", 16))
 VIEW = Layout(("state", 3), ("generation", 2), ("snd_una", 32), ("snd_gnt", 32), ("snd_nxt", 32),
-              ("rcv_nxt", 32), ("snd_wnd", 32), ("pending_ack", 1), ("fin_received", 1), ("go_back", 1),
+              ("rcv_nxt", 32), ("snd_wnd", 32), ("pending_ack", 1), ("ack_owed", 1), ("fin_received", 1), ("go_back", 1),
               ("probe", 1), ("probe_wanted", 1), ("dup_count", 2), ("retries", 4), ("backoff", 4), ("timer_running", 1),
               ("timer_ticks", 16), ("recover", 32))
 EVENT_NAMES = ("delivered", "trimmed", "out_of_order", "old_segment", "acked", "dup_ack", "fast_retransmit",
@@ -86,6 +86,7 @@ class Connection:
     scale: int = 0
     recover: int = 0
     pending_ack: int = 0
+    ack_owed: int = 0
     fin_received: int = 0
     go_back: int = 0
     probe: int = 0
@@ -103,7 +104,8 @@ class Connection:
     def view(self):
         return dict(state=self.state, generation=self.generation, snd_una=self.snd_una, snd_gnt=self.snd_gnt,
                     snd_nxt=self.snd_nxt, rcv_nxt=self.rcv_nxt, snd_wnd=self.snd_wnd,
-                    pending_ack=self.pending_ack, fin_received=self.fin_received, go_back=self.go_back,
+                    pending_ack=self.pending_ack, ack_owed=self.ack_owed, fin_received=self.fin_received,
+                    go_back=self.go_back,
                     probe=self.probe, probe_wanted=self.probe_wanted, dup_count=self.dup_count, retries=self.retries, backoff=self.backoff,
                     timer_running=self.timer_running, timer_ticks=self.timer_ticks, recover=self.recover)
 
@@ -355,11 +357,18 @@ class ConnModel:
             # Flags and counts
             if opened[conn] or closing:
                 now.pending_ack = now.fin_received = now.go_back = now.probe = now.dup_count = 0
+                now.ack_owed = 0
             else:
                 if segment_here and segment["pending"]:
                     now.pending_ack = 1
                 elif done and frame["good"] and frame["ack"] == was.rcv_nxt:
                     now.pending_ack = 0
+                # An ACK is owed from a frame end with the abort mark that leaves the pending ACK set,
+                # a segment of the same cycle included, to the next good frame end
+                if done and not frame["good"] and now.pending_ack:
+                    now.ack_owed = 1
+                elif done and frame["good"]:
+                    now.ack_owed = 0
                 if segment_here and segment["fin"]:
                     now.fin_received = 1
                 if advance:

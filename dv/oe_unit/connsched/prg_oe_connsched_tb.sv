@@ -190,6 +190,7 @@ module prg_oe_connsched_tb
     logic [31:0] wl2;
     int          scale;
     bit          pending;
+    bit          owed;          // ACK owed after an aborted frame
     bit          fin;
     int          dup_count;
     int          spec_frame;    // message of the unresolved speculative frame, or -1
@@ -276,7 +277,7 @@ module prg_oe_connsched_tb
   int count_rollbacks, count_aborts, count_late, count_cut_through, count_deliver, count_trim;
   int count_old, count_out_of_order, count_acks_advanced, count_window_updates;
   int count_pending_kept, count_pending_cleared, count_wraps, count_spec_waits;
-  int count_resend_holds;
+  int count_owed_set, count_owed_grants, count_resend_holds;
   longint max_wait;
 
   // KNOBS
@@ -340,6 +341,7 @@ module prg_oe_connsched_tb
     if (!view.established) return "not established";
     if (view.spec_frame >= 0 || view.part_frame >= 0) return "unresolved frame";
     if (resend_before[conn]) return "resends owed";
+    if (view.owed && ack_eligible(conn, at)) return "ACK owed";
     if (message.take_seen || message.discard_seen) return "head already taken";
     if (at < message.due_at) return "start time not reached";
     if (message.end_at <= at && !message.ok) return "dropped";
@@ -454,6 +456,7 @@ module prg_oe_connsched_tb
       model[conn].wl2 = open_command.snd_nxt;
       model[conn].scale = int'(open_command.snd_scale);
       model[conn].pending = 1'b0;
+      model[conn].owed = 1'b0;
       model[conn].fin = 1'b0;
       model[conn].dup_count = 0;
       // The scheduler reloads its room register after an OPEN, as after a grant, once the
@@ -546,6 +549,18 @@ module prg_oe_connsched_tb
     arriving = '{default: 0};
     if (summary_valid) apply_summary(old_model[int'(summary.conn)]);
     land_segment(landing);
+
+    // An ACK is owed after a frame that ends with the abort mark while the pending ACK is set
+    // at the end of that cycle, a segment of the same cycle included, until a good frame end
+    if (frame_done_valid && frame_done.kind != FRAME_HOST) begin
+      int conn = int'(frame_done.conn);
+      if (frame_done.good) begin
+        model[conn].owed = 1'b0;
+      end else if (model[conn].pending) begin
+        if (!model[conn].owed) count_owed_set++;
+        model[conn].owed = 1'b1;
+      end
+    end
 
     // Verdicts arrive, and entries whose verdict is known and whose message is done are freed
     for (int index = 0; index < VERDICTS; index++) begin
@@ -732,9 +747,10 @@ module prg_oe_connsched_tb
       end
       if (expected.established && (view.snd_una != expected.una || view.snd_gnt != expected.gnt
           || view.snd_nxt != expected.nxt || view.rcv_nxt != expected.rcv
-          || view.snd_wnd != expected.wnd || view.pending_ack != expected.pending)) begin
+          || view.snd_wnd != expected.wnd || view.pending_ack != expected.pending
+          || view.ack_owed != expected.owed)) begin
         fail($sformatf(
-             "connection %0d una %h gnt %h nxt %h rcv %h wnd %h pending %0d, expected %h %h %h %h %h %0d",
+             "connection %0d una %h gnt %h nxt %h rcv %h wnd %h pending %0d owed %0d, expected %h %h %h %h %h %0d %0d",
              conn,
              view.snd_una,
              view.snd_gnt,
@@ -742,12 +758,14 @@ module prg_oe_connsched_tb
              view.rcv_nxt,
              view.snd_wnd,
              view.pending_ack,
+             view.ack_owed,
              expected.una,
              expected.gnt,
              expected.nxt,
              expected.rcv,
              expected.wnd,
-             expected.pending
+             expected.pending,
+             expected.owed
              ));
       end
     end
@@ -866,9 +884,10 @@ module prg_oe_connsched_tb
             || resend_before[conn]) begin
           fail($sformatf("pure ACK of connection %0d without its conditions", conn));
         end
-        if (message_eligible(conn, at, 1'b1)) begin
+        if (!previous[conn].owed && message_eligible(conn, at, 1'b1)) begin
           fail($sformatf("pure ACK of connection %0d while a message is eligible", conn));
         end
+        if (previous[conn].owed) count_owed_grants++;
         if (grant.seq != previous[conn].gnt || grant.ack != previous[conn].rcv
             || int'(grant.generation) != previous[conn].generation || grant.length != '0) begin
           fail($sformatf(
@@ -1693,6 +1712,74 @@ module prg_oe_connsched_tb
     ideal_mac = 1'b0;
   endtask
 
+  // An ACK owed after an aborted frame goes ahead of a new message of the connection, and the
+  // good end of the pure ACK ends it. A segment whose writes meet the abort counts, a later
+  // one does not.
+  task automatic test_owed_ack();
+    longint at;
+    bit good;
+    bit message_first;
+    int conn = 2 % CONNECTIONS;
+    int grants_before = count_owed_grants;
+    open_all();
+    drain();
+
+    // Late verdict while received data waits for an acknowledgement. The resends owed hold the
+    // connection until the pass has come, so the owed ACK and the passed message are eligible
+    // together.
+    void'(start_message(conn, 64, 1'b1, 1'b1, 0, 0, 30, 1'b1));
+    wait_grant(conn, FRAME_MESSAGE, 30, at);
+    send_summary(conn, model[conn].rcv, model[conn].nxt, 1000, FLAGS_ACK, 20, 1'b1, 1'b1, 1'b1);
+    wait_frame_done(conn, 60, good);
+    resend_until[conn] = now + 40;
+    resend_owed[conn]  = 1'b1;
+    expect_equal("good end of the late frame", good, 0);
+    step();
+    expect_equal("ACK owed after the aborted frame", conn_view[conn].ack_owed, 1);
+    while (now <= resend_until[conn]) step();
+    message_first = 1'b0;
+    at = -1;
+    for (int cycles = 0; cycles < 40 && at < 0; cycles++) begin
+      if (grant_event_valid && int'(grant_event.conn) == conn) begin
+        if (grant_event.kind == FRAME_ACK) at = now;
+        else message_first = 1'b1;
+      end
+      step();
+    end
+    expect_equal("pure ACK granted while owed", at >= 0, 1);
+    expect_equal("message granted ahead of the owed ACK", message_first, 0);
+    wait_frame_done(conn, 40, good);
+    step();
+    expect_equal("ACK owed after the pure ACK ended good", conn_view[conn].ack_owed, 0);
+    drain();
+    expect_equal("owed ACKs granted", count_owed_grants - grants_before, 1);
+
+    // Aborted without a pending ACK: nothing owed
+    void'(start_message(conn, 64, 1'b1, 1'b1, 0, 0, 10, 1'b0));
+    wait_frame_done(conn, 60, good);
+    step();
+    expect_equal("ACK owed after an abort with nothing pending", conn_view[conn].ack_owed, 0);
+    drain();
+
+    // A segment written in the cycle of the abort makes the ACK owed, one a cycle later not
+    ideal_mac = 1'b1;
+    for (int lead = 0; lead < 2; lead++) begin
+      int cycles = 0;
+      void'(start_message(conn, 64, 1'b1, 1'b1, 0, 0, 10, 1'b0));
+      wait_grant(conn, FRAME_MESSAGE, 30, at);
+      while (!(frames.size() != 0 && frames[0].offer_at == now - 1 + lead) && cycles < 40) begin
+        step();
+        cycles++;
+      end
+      send_summary(conn, model[conn].rcv, model[conn].nxt, 1000, FLAGS_ACK, 1, 1'b1, 1'b1, 1'b1);
+      steps(3);
+      expect_equal($sformatf("ACK owed after a segment %0d cycles from the abort", 1 - lead),
+                   conn_view[conn].ack_owed, lead);
+      drain();
+    end
+    ideal_mac = 1'b0;
+  endtask
+
   // Resends owed hold the connection's new messages and pure ACKs, while other connections
   // are served. The held message is granted in the first cycle after the flag drops.
   task automatic test_resend_owed();
@@ -2068,6 +2155,7 @@ module prg_oe_connsched_tb
       "random": test_random(int'(cycles));
       "reset": test_reset();
       "late_cancel_stall": test_late_cancel_stall();
+      "owed_ack": test_owed_ack();
       "resend_owed": test_resend_owed();
       "all": begin
         test_grant_timing();
@@ -2075,6 +2163,7 @@ module prg_oe_connsched_tb
         test_rollback();
         test_pending_ack();
         test_unresolved();
+        test_owed_ack();
         test_resend_owed();
         test_ack_window();
         test_receive_table();
@@ -2094,7 +2183,8 @@ module prg_oe_connsched_tb
         "ACKs advanced %0d across the wrap %0d window updates %0d; pending ACK cleared %0d kept %0d",
         count_acks_advanced, count_wraps, count_window_updates, count_pending_cleared,
         count_pending_kept);
-    $display("resend holds %0d", count_resend_holds);
+    $display("ACKs owed %0d, granted while owed %0d; resend holds %0d", count_owed_set,
+             count_owed_grants, count_resend_holds);
     if (test == "random" && (count_message_grants == 0 || count_ack_grants == 0
         || count_host_grants == 0 || count_discards == 0 || count_rollbacks == 0
         || count_aborts == 0 || count_late == 0 || count_cut_through == 0 || count_trim == 0

@@ -13,7 +13,7 @@ RTL = ["prg_oe_pkg.sv", "prg_oe_sched.sv", "prg_oe_conn.sv"]
 TOP = "prg_oe_connsched_tb"
 TESTS = ["grant_timing", "back_to_back", "rollback", "pending_ack", "unresolved", "ack_window",
          "receive_table", "fairness", "worst_case_wait", "random", "reset", "late_cancel_stall",
-         "resend_owed"]
+         "owed_ack", "resend_owed"]
 CONFIGS = {
     "small": dict(CONNECTIONS=4),
     "default": dict(CONNECTIONS=8),

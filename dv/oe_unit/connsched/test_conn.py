@@ -633,6 +633,70 @@ async def ack_meets_frame_end(dut):
 
 
 @cocotb.test()
+async def owed_ack(dut):
+    """An aborted frame that leaves the pending ACK set makes the ACK owed until a good frame end. A segment
+    written in the cycle of the abort counts, one a cycle later does not, and a close or an OPEN clears it."""
+    bench = await start(dut, "owed_ack")
+    conn = 1 % bench.count
+    await bench.open(conn)
+    generation = bench.view(conn).generation
+
+    def aborted():
+        return dict(kind=FRAME_MESSAGE, conn=conn, length=32, good=0, dropped=0, ack=bench.view(conn).rcv_nxt,
+                    generation=generation)
+
+    def pure_ack(ack_offset=0):
+        return dict(kind=FRAME_ACK, conn=conn, good=1, ack=(bench.view(conn).rcv_nxt + ack_offset) & MASK32,
+                    generation=generation)
+
+    async def abort_message(summary=None):
+        await bench.step(grant=dict(kind=FRAME_MESSAGE, conn=conn, length=32))
+        await bench.step(summary=summary)
+        await bench.step(frame_done=aborted())
+
+    # Aborted with the pending ACK set: owed, kept by another abort, ended by a good pure ACK
+    await bench.send(conn, payload=20)
+    bench.expect("pending ACK after data", bench.seen[conn]["pending_ack"], 1)
+    await abort_message()
+    bench.expect("ACK owed after the aborted frame", bench.seen[conn]["ack_owed"], 1)
+    await abort_message()
+    bench.expect("ACK owed after a second abort", bench.seen[conn]["ack_owed"], 1)
+    await bench.step(frame_done=pure_ack())
+    bench.expect("ACK owed after a good pure ACK", bench.seen[conn]["ack_owed"], 0)
+    bench.expect("pending ACK after a good pure ACK", bench.seen[conn]["pending_ack"], 0)
+
+    # Aborted with nothing pending: nothing owed
+    await abort_message()
+    bench.expect("ACK owed after an abort with nothing pending", bench.seen[conn]["ack_owed"], 0)
+
+    # A segment's writes land in the cycle after its summary, here with the abort
+    await abort_message(summary=bench.segment(conn, payload=5))
+    bench.expect("ACK owed by a segment written with the abort", bench.seen[conn]["ack_owed"], 1)
+    await bench.step(frame_done=pure_ack())
+    bench.expect("ACK owed after the good end", bench.seen[conn]["ack_owed"], 0)
+    await abort_message()
+    await bench.send(conn, payload=5)
+    bench.expect("ACK owed by a segment after the abort", bench.seen[conn]["ack_owed"], 0)
+    bench.expect("pending ACK set by that segment", bench.seen[conn]["pending_ack"], 1)
+
+    # A good frame end with an older acknowledgement ends the debt but not the pending ACK
+    await abort_message()
+    bench.expect("ACK owed again", bench.seen[conn]["ack_owed"], 1)
+    await bench.step(frame_done=pure_ack(-1))
+    bench.expect("ACK owed after a good end with an older ACK", bench.seen[conn]["ack_owed"], 0)
+    bench.expect("pending ACK after a good end with an older ACK", bench.seen[conn]["pending_ack"], 1)
+
+    # A close and an OPEN clear it
+    await abort_message()
+    bench.expect("ACK owed before the abort", bench.seen[conn]["ack_owed"], 1)
+    await bench.step(command=dict(kind=ABORT, conn=conn, snd_nxt=0, rcv_nxt=0, snd_window=0, snd_scale=0))
+    bench.expect("ACK owed after ABORT", bench.seen[conn]["ack_owed"], 0)
+    await bench.open(conn)
+    bench.expect("ACK owed after OPEN", bench.seen[conn]["ack_owed"], 0)
+    bench.finish()
+
+
+@cocotb.test()
 async def drain_waits_for_ack(dut):
     """A draining connection with an empty send buffer closes only at a tick with its pending ACK
     clear; a segment applied in the tick holds the drain too."""
@@ -876,7 +940,8 @@ async def random_traffic(dut):
 
 
 TESTS = ["timer_backoff_failure", "ack_meets_expiry", "duplicate_acks", "window_probe", "rst_and_syn", "fin",
-         "drain_and_abort", "ack_meets_frame_end", "drain_waits_for_ack", "stale_events", "random_traffic"]
+         "drain_and_abort", "ack_meets_frame_end", "owed_ack", "drain_waits_for_ack", "stale_events",
+         "random_traffic"]
 CONFIGS = {
     "small": dict(CONNECTIONS=4),
     "default": dict(CONNECTIONS=8),
