@@ -47,7 +47,7 @@ takes no message.
    * - prg_oe_rxout
      - decision queue, range delivery with trim, both output streams
      - decision queue, output FIFOs
-   * - prg_oe_conn
+   * - prg_oe_conn, with prg_oe_conn_timer
      - connection states and commands, ACK and window processing, duplicate
        ACKs, RST, SYN and FIN, delivery decisions, retransmission timers,
        go-back and fast retransmission starts, probes
@@ -380,8 +380,11 @@ Retransmission
 Timer
 ~~~~~
 
-prg_oe_conn keeps per connection a 16-bit tick count, a running flag, a 4-bit
-backoff and a 4-bit retry count. The tick of connection c is the cycle in
+prg_oe_conn_timer, which sits inside prg_oe_conn, keeps per connection a
+16-bit tick count, a running flag, a 4-bit backoff and a 4-bit retry count,
+together with the probe request. It also decides the end of a drain, because
+that is taken in the same tick. prg_oe_conn gives it the events of the cycle
+and acts on the expiries, failures and drain ends it reports. The tick of connection c is the cycle in
 which TIME[7:0] equals c, so exactly one connection can tick in a cycle. Its
 fields are selected once, through a one-hot AND-OR, and the expiry is decided
 from them. A timer expires in its tick while running with one tick left. The

@@ -14,6 +14,7 @@ rtl/prg_oe_txframe.sv
 rtl/prg_oe_rxfifo.sv
 rtl/prg_oe_rxparse.sv
 rtl/prg_oe_rxout.sv
+rtl/prg_oe_conn_timer.sv
 rtl/prg_oe_conn.sv
 rtl/prg_oe_csr_counters.sv
 rtl/prg_oe_csr.sv

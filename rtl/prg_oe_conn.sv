@@ -39,34 +39,27 @@ module prg_oe_conn
 
   localparam int unsigned CONN_BITS = $clog2(CONNECTIONS);
   localparam int unsigned DELTA_W = LENGTH_W + 2;  // signed sum of one grant and two returns
-  localparam int unsigned BACKOFFS = 1 << BACKOFF_W;
 
   typedef logic signed [SEQ_W-1:0] seq_diff_t;
   typedef logic [CONNECTIONS-1:0] conn_mask_t;
 
   // TABLE
-  conn_state_e                    state_r       [CONNECTIONS];
-  logic        [GENERATION_W-1:0] generation_r  [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_una_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_gnt_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_nxt_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] rcv_nxt_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wnd_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl1_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] snd_wl2_r     [CONNECTIONS];
-  logic        [       SEQ_W-1:0] recover_r     [CONNECTIONS];
-  logic        [     SCALE_W-1:0] scale_r       [CONNECTIONS];
-  logic                           pending_r     [CONNECTIONS];
-  logic                           owed_r        [CONNECTIONS];
-  logic                           fin_r         [CONNECTIONS];
-  logic                           go_back_r     [CONNECTIONS];
-  logic                           probe_r       [CONNECTIONS];
-  logic        [ DUP_COUNT_W-1:0] dup_count_r   [CONNECTIONS];
-  logic        [     RETRY_W-1:0] retries_r     [CONNECTIONS];
-  logic        [   BACKOFF_W-1:0] backoff_r     [CONNECTIONS];
-  logic                           running_r     [CONNECTIONS];
-  logic        [     TIMER_W-1:0] ticks_r       [CONNECTIONS];
-  logic                           probe_wanted_r[CONNECTIONS];
+  conn_state_e                    state_r     [CONNECTIONS];
+  logic        [GENERATION_W-1:0] generation_r[CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_una_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_gnt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_nxt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] rcv_nxt_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wnd_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl1_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] snd_wl2_r   [CONNECTIONS];
+  logic        [       SEQ_W-1:0] recover_r   [CONNECTIONS];
+  logic        [     SCALE_W-1:0] scale_r     [CONNECTIONS];
+  logic                           pending_r   [CONNECTIONS];
+  logic                           owed_r      [CONNECTIONS];
+  logic                           fin_r       [CONNECTIONS];
+  logic                           go_back_r   [CONNECTIONS];
+  logic        [ DUP_COUNT_W-1:0] dup_count_r [CONNECTIONS];
 
   conn_mask_t                     live;
 
@@ -84,30 +77,6 @@ module prg_oe_conn
   assign open_command   = i_command.kind == CONN_COMMAND_OPEN ? command_select : '0;
   assign drain_command  = i_command.kind == CONN_COMMAND_DRAIN ? command_select : '0;
   assign abort_command  = i_command.kind == CONN_COMMAND_ABORT ? command_select : '0;
-
-  // TIMEOUTS BY BACKOFF
-  // The timeout of every backoff step is kept in flops, so a timer load is one multiplexer
-  // from them. A new setting reaches the timers one cycle after it is written.
-  logic [TIMER_W-1:0] timeout_r[BACKOFFS];
-
-  for (genvar step = 0; step < BACKOFFS; step++) begin : g_timeout
-    logic [TIMER_W+BACKOFFS-2:0] shifted;
-
-    always_comb begin
-      shifted = (TIMER_W + BACKOFFS - 1)'(i_timer_config.timeout) << step;
-      if (i_timer_config.timeout == '0) begin
-        shifted = (TIMER_W + BACKOFFS - 1)'(1) << step;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        timeout_r[step] <= '1;
-      end else begin
-        timeout_r[step] <= shifted[TIMER_W+BACKOFFS-2:TIMER_W] != '0 ? '1 : shifted[TIMER_W-1:0];
-      end
-    end
-  end
 
   // SEGMENT, FIRST CYCLE
   // The rules of the segment are decided here from the fields as they stand in the summary
@@ -381,62 +350,59 @@ module prg_oe_conn
   assign o_release_valid = release_valid_r;
   assign o_release       = release_r;
 
-  // TICK
-  // The connection whose index equals the low bits of the time has its tick. One tick per
-  // cycle, so its fields are selected and the expiry is decided once, here.
-  conn_mask_t tick_select;
-  logic tick_running;
-  logic [TIMER_W-1:0] tick_ticks;
-  logic [BACKOFF_W-1:0] tick_backoff;
-  logic [RETRY_W-1:0] tick_retries;
-  logic tick_probe_wanted;
-  logic tick_draining;
-  logic tick_empty;
-  logic [SEQ_W-1:0] tick_una;
-  logic [SEQ_W-1:0] tick_nxt;
+  // TIMERS
+  conn_mask_t running;
+  logic [TIMER_W-1:0] ticks[CONNECTIONS];
+  logic [BACKOFF_W-1:0] backoff[CONNECTIONS];
+  logic [RETRY_W-1:0] retries[CONNECTIONS];
+  conn_mask_t probe;
+  conn_mask_t probe_wanted_r;
+  conn_mask_t timeout_here;
+  conn_mask_t fail_here;
+  conn_mask_t drained_here;
+  conn_mask_t go_back_here;
+  conn_mask_t reset_applied;
+  conn_mask_t draining;
+  conn_mask_t pending;
+  conn_mask_t pending_set;
+  conn_mask_t advance_applied;
+  conn_mask_t good_message;
+  conn_mask_t probe_grant;
+  conn_mask_t probe_wanted;
 
-  assign tick_select = i_time[TICK_W-1:CONN_BITS] == '0 ?
-      CONNECTIONS'(1) << i_time[CONN_BITS-1:0] : '0;
-
-  always_comb begin
-    tick_running = 1'b0;
-    tick_ticks = '0;
-    tick_backoff = '0;
-    tick_retries = '0;
-    tick_probe_wanted = 1'b0;
-    tick_draining = 1'b0;
-    tick_empty = 1'b0;
-    tick_una = '0;
-    tick_nxt = '0;
-    for (int conn = 0; conn < CONNECTIONS; conn++) begin
-      tick_running |= tick_select[conn] && running_r[conn];
-      tick_ticks |= tick_select[conn] ? ticks_r[conn] : '0;
-      tick_backoff |= tick_select[conn] ? backoff_r[conn] : '0;
-      tick_retries |= tick_select[conn] ? retries_r[conn] : '0;
-      tick_probe_wanted |= tick_select[conn] && probe_wanted_r[conn];
-      tick_draining |= tick_select[conn] && (state_r[conn] == CONN_DRAINING || drain_command[conn]);
-      tick_empty |= tick_select[conn] && i_txbuf_empty[conn];
-      tick_una |= tick_select[conn] ? snd_una_r[conn] : '0;
-      tick_nxt |= tick_select[conn] ? snd_nxt_r[conn] : '0;
-    end
-  end
-
-  logic expire;
-  logic tick_outstanding;
-  logic [RETRY_W:0] retries_up;
-  logic fail;
-  logic [BACKOFF_W-1:0] backoff_up;
-  logic [TIMER_W-1:0] ticks_down;
-  logic [TIMER_W-1:0] timeout_up;
-
-  assign expire = tick_running && tick_ticks == TIMER_W'(1);
-  assign tick_outstanding = tick_una != tick_nxt;
-  assign retries_up = {1'b0, tick_retries} + 1'b1;
-  assign fail = retries_up > {1'b0, i_timer_config.retry_limit};
-  assign backoff_up = {1'b0, tick_backoff} + 1'b1 > {1'b0, i_timer_config.backoff_limit} ?
-      i_timer_config.backoff_limit : tick_backoff + 1'b1;
-  assign ticks_down = tick_ticks - 1'b1;
-  assign timeout_up = timeout_r[backoff_up];
+  prg_oe_conn_timer #(
+      .CONNECTIONS(CONNECTIONS)
+  ) u_timer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_timer_config (i_timer_config),
+      .i_time         (i_time[TICK_W-1:0]),
+      .i_live         (live),
+      .i_open         (open_command),
+      .i_abort        (abort_command),
+      .i_peer_reset   (reset_applied),
+      .i_draining     (draining),
+      .i_txbuf_empty  (i_txbuf_empty),
+      .i_pending      (pending),
+      .i_pending_set  (pending_set),
+      .i_advance      (advance_applied),
+      .i_advance_short(late_outstanding),
+      .i_good_message (good_message),
+      .i_probe_grant  (probe_grant),
+      .i_probe_wanted (probe_wanted),
+      .i_snd_una      (snd_una_r),
+      .i_snd_nxt      (snd_nxt_r),
+      .o_running      (running),
+      .o_ticks        (ticks),
+      .o_backoff      (backoff),
+      .o_retries      (retries),
+      .o_probe        (probe),
+      .o_probe_wanted (probe_wanted_r),
+      .o_drained      (drained_here),
+      .o_fail         (fail_here),
+      .o_timeout      (timeout_here),
+      .o_go_back      (go_back_here)
+  );
 
   // GOOD FRAME END
   // One frame ends per cycle, so snd_nxt has one shared adder behind a one-hot select.
@@ -459,57 +425,43 @@ module prg_oe_conn
   conn_mask_t retransmit_single_r;
   conn_mask_t close_r;
   close_reason_e close_reason_r[CONNECTIONS];
-  conn_mask_t timeout_here;
-  conn_mask_t fail_here;
-  conn_mask_t drained_here;
   conn_mask_t fast_here;
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
     logic segment_here;
     logic grant_here;
-    logic probe_grant_here;
     logic rollback_here;
     logic done_here;
     logic message_done;
-    logic good_message;
     logic aborted_message;
     logic clear_pending;
     logic aborted_frame;
-    logic tick_here;
-    logic expiry_here;
     logic reset_here;
-    logic go_back_here;
-    logic probe_here;
     logic closing;
     close_reason_e reason;
-    logic probe_wanted;
 
     assign segment_here = late_here[conn];
     assign grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
         && i_grant_event.conn == CONN_W'(conn) && live[conn];
-    assign probe_grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
+    assign probe_grant[conn] = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
         && i_grant_event.conn == CONN_W'(conn);
     assign rollback_here = i_rollback_valid && i_rollback.conn == CONN_W'(conn) && live[conn];
     assign done_here = i_frame_done_valid && i_frame_done.kind != FRAME_HOST && !i_frame_done.stale
         && i_frame_done.conn == CONN_W'(conn) && i_frame_done.generation == generation_r[conn]
         && live[conn];
     assign message_done = done_here && i_frame_done.kind == FRAME_MESSAGE;
-    assign good_message = message_done && i_frame_done.good;
+    assign good_message[conn] = message_done && i_frame_done.good;
     assign aborted_message = message_done && !i_frame_done.good && !i_frame_done.dropped;
     assign clear_pending = done_here && i_frame_done.good && i_frame_done.ack == rcv_nxt_r[conn];
     assign aborted_frame = done_here && !i_frame_done.good;
 
     // Closes, in the order command, segment, tick
     assign reset_here = segment_here && late_reset_r;
-    assign tick_here = tick_select[conn] && live[conn] && !abort_command[conn] && !reset_here;
-    assign drained_here[conn] = tick_here && tick_draining && tick_empty && !pending_r[conn]
-        && !(segment_here && late_set_pending);
-    assign expiry_here = tick_here && expire && !drained_here[conn]
-        && !(segment_here && late_advance_r);
-    assign fail_here[conn] = expiry_here && tick_outstanding && fail;
-    assign timeout_here[conn] = expiry_here && tick_outstanding;
-    assign go_back_here = timeout_here[conn] && !fail;
-    assign probe_here = expiry_here && !tick_outstanding && tick_probe_wanted;
+    assign reset_applied[conn] = reset_here;
+    assign draining[conn] = state_r[conn] == CONN_DRAINING || drain_command[conn];
+    assign pending[conn] = pending_r[conn];
+    assign pending_set[conn] = segment_here && late_set_pending;
+    assign advance_applied[conn] = segment_here && late_advance_r;
     assign fast_here[conn] = segment_here && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
         && !go_back_r[conn] && !timeout_here[conn] && !closing;
     assign closing = abort_command[conn] || reset_here || drained_here[conn] || fail_here[conn];
@@ -529,7 +481,7 @@ module prg_oe_conn
 
     // A head message that does not fit the window while nothing is outstanding. With
     // snd_gnt equal to snd_una the window test reduces to the length against snd_wnd.
-    assign probe_wanted = live[conn] && i_head[conn].valid && i_head[conn].complete
+    assign probe_wanted[conn] = live[conn] && i_head[conn].valid && i_head[conn].complete
         && !i_head[conn].dropped && snd_una_r[conn] == snd_nxt_r[conn]
         && snd_nxt_r[conn] == snd_gnt_r[conn] && SEQ_W'(i_head[conn].length) > snd_wnd_r[conn];
 
@@ -581,21 +533,17 @@ module prg_oe_conn
     // FLAGS AND COUNTS
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pending_r[conn]      <= 1'b0;
-        owed_r[conn]         <= 1'b0;
-        fin_r[conn]          <= 1'b0;
-        go_back_r[conn]      <= 1'b0;
-        probe_r[conn]        <= 1'b0;
-        dup_count_r[conn]    <= '0;
-        probe_wanted_r[conn] <= 1'b0;
+        pending_r[conn]   <= 1'b0;
+        owed_r[conn]      <= 1'b0;
+        fin_r[conn]       <= 1'b0;
+        go_back_r[conn]   <= 1'b0;
+        dup_count_r[conn] <= '0;
       end else begin
-        probe_wanted_r[conn] <= probe_wanted && !closing;
         if (open_command[conn] || closing) begin
           pending_r[conn]   <= 1'b0;
           owed_r[conn]      <= 1'b0;
           fin_r[conn]       <= 1'b0;
           go_back_r[conn]   <= 1'b0;
-          probe_r[conn]     <= 1'b0;
           dup_count_r[conn] <= '0;
         end else begin
           if (segment_here && late_set_pending) begin
@@ -618,59 +566,12 @@ module prg_oe_conn
           end else if (segment_here && late_dup_r && dup_count_r[conn] != '1) begin
             dup_count_r[conn] <= dup_count_r[conn] + 1'b1;
           end
-          if (go_back_here) begin
+          if (go_back_here[conn]) begin
             go_back_r[conn] <= 1'b1;
           end else if (segment_here && late_advance_r && recovered) begin
             go_back_r[conn] <= 1'b0;
           end
-          if (probe_here) begin
-            probe_r[conn] <= 1'b1;
-          end else if (probe_grant_here || !probe_wanted_r[conn]) begin
-            probe_r[conn] <= 1'b0;
-          end
         end
-      end
-    end
-
-    // TIMER
-    // Priority: open and close, an advancing ACK, the expiry, then a start and the count.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        running_r[conn] <= 1'b0;
-        ticks_r[conn]   <= '0;
-        backoff_r[conn] <= '0;
-        retries_r[conn] <= '0;
-      end else if (open_command[conn] || closing) begin
-        running_r[conn] <= 1'b0;
-        ticks_r[conn]   <= '0;
-        backoff_r[conn] <= '0;
-        retries_r[conn] <= '0;
-      end else if (segment_here && late_advance_r) begin
-        // A good message end of this cycle moves snd_nxt past the ACK, because a message has at
-        // least one byte, so it stands in for the compare with the new snd_nxt.
-        backoff_r[conn] <= '0;
-        retries_r[conn] <= '0;
-        running_r[conn] <= good_message || late_outstanding || probe_wanted_r[conn];
-        ticks_r[conn]   <= good_message || late_outstanding || probe_wanted_r[conn] ?
-            timeout_r[0] : '0;
-      end else if (expiry_here) begin
-        if (go_back_here) begin
-          retries_r[conn] <= retries_up[RETRY_W-1:0];
-        end
-        if (go_back_here || probe_here) begin
-          backoff_r[conn] <= backoff_up;
-          ticks_r[conn]   <= timeout_up;
-        end else if (good_message) begin
-          ticks_r[conn] <= timeout_r[backoff_r[conn]];
-        end else begin
-          running_r[conn] <= 1'b0;
-          ticks_r[conn]   <= '0;
-        end
-      end else if (!running_r[conn] && live[conn] && (good_message || probe_wanted_r[conn])) begin
-        running_r[conn] <= 1'b1;
-        ticks_r[conn]   <= timeout_r[backoff_r[conn]];
-      end else if (tick_here && running_r[conn]) begin
-        ticks_r[conn] <= ticks_down;
       end
     end
 
@@ -680,7 +581,7 @@ module prg_oe_conn
         retransmit_start_r[conn]  <= 1'b0;
         retransmit_single_r[conn] <= 1'b0;
       end else begin
-        retransmit_start_r[conn]  <= go_back_here || fast_here[conn];
+        retransmit_start_r[conn]  <= go_back_here[conn] || fast_here[conn];
         retransmit_single_r[conn] <= fast_here[conn];
       end
     end
@@ -699,11 +600,11 @@ module prg_oe_conn
         scale_r[conn]   <= i_command.snd_scale;
       end else begin
         snd_gnt_r[conn] <= snd_gnt_r[conn] + SEQ_W'(gnt_delta);
-        if (good_message) begin
+        if (good_message[conn]) begin
           snd_nxt_r[conn] <= done_nxt;
         end
-        if (go_back_here) begin
-          recover_r[conn] <= tick_nxt;
+        if (go_back_here[conn]) begin
+          recover_r[conn] <= snd_nxt_r[conn];
         end
         if (segment_here && late_advance_r) begin
           snd_una_r[conn] <= late_ack_number_r;
@@ -731,13 +632,13 @@ module prg_oe_conn
       o_conn_view[conn].ack_owed      = owed_r[conn];
       o_conn_view[conn].fin_received  = fin_r[conn];
       o_conn_view[conn].go_back       = go_back_r[conn];
-      o_conn_view[conn].probe         = probe_r[conn];
+      o_conn_view[conn].probe         = probe[conn];
       o_conn_view[conn].probe_wanted  = probe_wanted_r[conn];
       o_conn_view[conn].dup_count     = dup_count_r[conn];
-      o_conn_view[conn].retries       = retries_r[conn];
-      o_conn_view[conn].backoff       = backoff_r[conn];
-      o_conn_view[conn].timer_running = running_r[conn];
-      o_conn_view[conn].timer_ticks   = ticks_r[conn];
+      o_conn_view[conn].retries       = retries[conn];
+      o_conn_view[conn].backoff       = backoff[conn];
+      o_conn_view[conn].timer_running = running[conn];
+      o_conn_view[conn].timer_ticks   = ticks[conn];
       o_conn_view[conn].recover       = recover_r[conn];
     end
 
@@ -778,17 +679,13 @@ module prg_oe_conn
     logic [GENERATION_W-1:0] generation_before;
     logic open_before;
     logic drain_before;
-    logic [BACKOFF_W-1:0] backoff_before;
-    logic [BACKOFF_W-1:0] backoff_limit_before;
 
     always_ff @(posedge i_clk) begin
-      backoff_before       <= backoff_r[conn];
-      backoff_limit_before <= i_timer_config.backoff_limit;
-      live_before          <= live[conn];
-      state_before         <= state_r[conn];
-      generation_before    <= generation_r[conn];
-      open_before          <= open_command[conn];
-      drain_before         <= drain_command[conn];
+      live_before       <= live[conn];
+      state_before      <= state_r[conn];
+      generation_before <= generation_r[conn];
+      open_before       <= open_command[conn];
+      drain_before      <= drain_command[conn];
     end
 
     // A closed, reset or failed connection only opens; a live one only drains or closes
@@ -817,10 +714,6 @@ module prg_oe_conn
     ack_owed_with_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[conn] |-> pending_r[conn]);
 
-    timer_only_when_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        running_r[conn] |-> live[conn] && ticks_r[conn] != '0);
-
     retransmit_only_when_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_retransmit_start[conn] |-> live[conn]);
@@ -834,46 +727,6 @@ module prg_oe_conn
         o_retransmit_start[conn] && !o_retransmit_single[conn] |-> go_back_r[conn]
         && recover_r[conn] != snd_una_r[conn]);
 
-    backoff_within_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        backoff_r[conn] != backoff_before && backoff_r[conn] != '0
-        |-> backoff_r[conn] <= backoff_limit_before);
-
-    // The retry count passes the limit only in the expiry that fails the connection, and
-    // is cleared by that close.
-    logic [RETRY_W:0] highest_retry_limit;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        highest_retry_limit <= {1'b0, i_timer_config.retry_limit};
-      end else if ({1'b0, i_timer_config.retry_limit} > highest_retry_limit) begin
-        highest_retry_limit <= {1'b0, i_timer_config.retry_limit};
-      end
-    end
-
-    retries_within_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        {1'b0, retries_r[conn]} <= highest_retry_limit + 1'b1);
-
-    fail_only_past_limit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fail_here[conn] |-> retries_up > {1'b0, i_timer_config.retry_limit});
-
-    // Sent data not yet acknowledged always has a running timer, also after an ACK and a good
-    // message end in one cycle.
-    outstanding_data_timed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        live[conn] && snd_una_r[conn] != snd_nxt_r[conn] |-> running_r[conn]);
-
-    logic ack_with_end_before;
-
-    always_ff @(posedge i_clk) begin
-      ack_with_end_before <= i_rst_n && segment_here && late_advance_r && good_message && !closing;
-    end
-
-    ack_with_message_end_keeps_timer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_with_end_before |-> running_r[conn]);
-
     // Drain end
     logic tick_before;
     logic draining_before;
@@ -882,7 +735,7 @@ module prg_oe_conn
     logic quiet_before;
 
     always_ff @(posedge i_clk) begin
-      tick_before     <= tick_select[conn];
+      tick_before     <= i_time[TICK_W-1:0] == TICK_W'(conn);
       draining_before <= state_r[conn] == CONN_DRAINING;
       empty_before    <= i_txbuf_empty[conn];
       pending_before  <= pending_r[conn];
@@ -947,9 +800,6 @@ module prg_oe_conn
       && (!i_grant_event_valid || i_grant_event.kind == FRAME_HOST
           || 32'(i_grant_event.conn) < CONNECTIONS)
       && (!i_rollback_valid || 32'(i_rollback.conn) < CONNECTIONS));
-
-  one_tick_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tick_select));
 
   one_tick_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(events_r.drained && events_r.failed));

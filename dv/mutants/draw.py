@@ -47,7 +47,7 @@ OE_UNITS = {
     "prg_oe_rxparse": ["prg_oe_rxparse"],
     "prg_oe_rxfifo": ["prg_oe_rxfifo"],
     "prg_oe_rxout": ["prg_oe_rxout"],
-    "prg_oe_conn": ["prg_oe_conn"],
+    "prg_oe_conn": ["prg_oe_conn", "prg_oe_conn_timer"],
     "prg_oe_csr": ["prg_oe_csr", "prg_oe_csr_counters"],
 }
 OE_UNIT_TESTS = {

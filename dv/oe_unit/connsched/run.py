@@ -9,7 +9,7 @@ from pathlib import Path
 BENCH_DIR = Path(__file__).resolve().parent
 ROOT = BENCH_DIR.parents[2]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
-RTL = ["prg_oe_pkg.sv", "prg_oe_sched.sv", "prg_oe_conn.sv"]
+RTL = ["prg_oe_pkg.sv", "prg_oe_sched.sv", "prg_oe_conn_timer.sv", "prg_oe_conn.sv"]
 TOP = "prg_oe_connsched_tb"
 TESTS = ["grant_timing", "back_to_back", "rollback", "pending_ack", "unresolved", "ack_window",
          "receive_table", "fairness", "worst_case_wait", "random", "reset", "late_cancel_stall",

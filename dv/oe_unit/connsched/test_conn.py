@@ -964,7 +964,8 @@ def main():
     parser.add_argument("--rtl", default=str(root / "rtl"))
     args = parser.parse_args()
     rtl = Path(args.rtl).resolve()
-    sources = [rtl / "prg_oe_pkg.sv", rtl / "prg_oe_conn.sv", here / "prg_oe_conn_tb.sv"]
+    sources = [rtl / "prg_oe_pkg.sv", rtl / "prg_oe_conn_timer.sv", rtl / "prg_oe_conn.sv",
+               here / "prg_oe_conn_tb.sv"]
     outcome = []
     for config_name in args.config or list(CONFIGS):
         params = CONFIGS[config_name]
