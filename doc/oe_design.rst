@@ -384,14 +384,14 @@ prg_oe_conn_timer, which sits inside prg_oe_conn, keeps per connection a
 16-bit tick count, a running flag, a 4-bit backoff and a 4-bit retry count,
 together with the probe request. It also decides the end of a drain, because
 that is taken in the same tick. prg_oe_conn gives it the events of the cycle
-and acts on the expiries, failures and drain ends it reports. The tick of connection c is the cycle in
-which TIME[7:0] equals c, so exactly one connection can tick in a cycle. Its
-fields are selected once, through a one-hot AND-OR, and the expiry is decided
-from them. A timer expires in its tick while running with one tick left. The
-timeout of every backoff step (RETRANSMIT_TIMEOUT shifted left by the step,
-0 taken as 1, saturated at 65,535) is held in sixteen registers, so a timer
-load is one multiplexer. A new setting reaches them one cycle after it is
-written.
+and acts on the expiries, failures and drain ends it reports. The tick of
+connection c is the cycle in which TIME[7:0] equals c, so exactly one
+connection can tick in a cycle. Its fields are selected once, through a
+one-hot AND-OR, and the expiry is decided from them. A timer expires in its
+tick while running with one tick left. The timeout of every backoff step
+(RETRANSMIT_TIMEOUT shifted left by the step, 0 taken as 1, saturated at
+65,535) is held in sixteen registers, so a timer load is one multiplexer. A
+new setting reaches them one cycle after it is written.
 
 The timer follows the first of these that applies in a cycle:
 
@@ -573,9 +573,9 @@ are decided in the connection's tick. A drain ends in the first tick in which
 the send buffer reports empty, the pending ACK is clear and no segment of the
 same cycle sets it, so the peer's last bytes are acknowledged first. When two closes meet in one cycle the command
 goes first, then the segment, then the tick. The close clears the pending ACK,
-the ACK owed, FIN received, the go-back flag, the probe request and the duplicate count,
-and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
-the reason, and every other unit acts on it:
+the ACK owed, FIN received, the go-back flag, the probe request and the
+duplicate count, and stops the timer. ``o_close`` is a one-cycle pulse in the
+next cycle, with the reason, and every other unit acts on it:
 
 - prg_oe_txin drops a message in progress (MSG_DROP_CONN) and discards its
   beats up to its last, and marks the connection's verdict entries done.
