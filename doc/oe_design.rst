@@ -27,13 +27,14 @@ takes no message.
        order queue
    * - prg_oe_txbuf
      - send buffer, descriptor rings, head register per connection, payload
-       reads, retransmission walks, release on acknowledgement with its hold,
-       room, empty flag, discard counts at a close
+       reads, retransmission walks and their resend-owed flags, release on
+       acknowledgement with its hold, room, empty flag, discard counts at a
+       close
      - payload, descriptor and length RAMs, ring pointers, walk registers
    * - prg_oe_sched
      - eligibility of each frame kind, arbitration, grant register and its
-       kill mark, head discards, rollback, unresolved-frame tracking, resends
-       owed, window room
+       kill mark, head discards, rollback, unresolved-frame tracking, owed
+       ACKs, window room
      - grant register, per-connection wait flags
    * - prg_oe_txframe, with prg_oe_txframe_csum, _host and _out
      - two frame slots, header beats and checksums, payload realignment, host
