@@ -70,12 +70,11 @@ test-top:
 test-unit:
 	python3 dv/unit/run.py $(TEST_BUILD)/unit --coverage --jobs $(TEST_JOBS)
 
-# The engine's coverage comes with its closure, so its tests run on plain builds
 test-oe-unit:
-	python3 dv/oe_unit/run.py --build $(TEST_BUILD)/oe_unit --jobs $(TEST_JOBS)
+	python3 dv/oe_unit/run.py --build $(TEST_BUILD)/oe_unit --coverage --jobs $(TEST_JOBS)
 
 test-oe:
-	python3 dv/oe/run.py --build $(TEST_BUILD)/oe --jobs $(TEST_JOBS)
+	python3 dv/oe/run.py --build $(TEST_BUILD)/oe --coverage --jobs $(TEST_JOBS)
 
 # The gate and the engine joined as the adapter, in a testbench top
 .PHONY: test-adapter

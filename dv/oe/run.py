@@ -70,7 +70,8 @@ BUILD_ARGS = [
     "-Wno-style",
     "-O3",
 ]
-COVERAGE_ARGS = ["--coverage"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER_POINTS = OE / "tb" / "prg_oe_cover.sv"
 COVERAGE_FILE = "coverage.dat"
 STATS_FILE = "stats.jsonl"
 RESULTS_FILE = "results.txt"
@@ -84,7 +85,7 @@ def rtl_folder(option):
     return folder
 
 
-def rtl_sources(rtl):
+def rtl_sources(rtl, args):
     # File list entries name rtl/FILE relative to the repository, so they are mapped into the chosen folder.
     files = []
     for line in (rtl / FILE_LIST.name).read_text().splitlines():
@@ -93,12 +94,16 @@ def rtl_sources(rtl):
             continue
         parts = Path(line).parts
         files.append(rtl.joinpath(*parts[1:]) if parts[0] == "rtl" else ROOT / line)
+
+    # The cover points are bound into coverage builds only, so plain builds are the RTL alone
+    if "--coverage-user" in args:
+        files.append(COVER_POINTS)
     return files
 
 
 def build_stamp(rtl, params, args):
     digest = hashlib.sha256(repr((sorted(params.items()), args)).encode())
-    for path in rtl_sources(rtl) + [rtl / FILE_LIST.name]:
+    for path in rtl_sources(rtl, args) + [rtl / FILE_LIST.name]:
         digest.update(str(path).encode())
         digest.update(path.read_bytes() if path.exists() else b"missing")
     return digest.hexdigest()
@@ -117,7 +122,7 @@ def build(build_dir, rtl, params, args):
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = cocotb_runner.get_runner("verilator")
     runner.build(
-        sources=rtl_sources(rtl),
+        sources=rtl_sources(rtl, args),
         includes=[rtl],
         hdl_toplevel=TOP,
         parameters=params,
@@ -329,7 +334,7 @@ def main():
     parser.add_argument("--rtl", default="", help="folder holding prg_oe.f and the RTL (default: the repository's rtl/)")
     parser.add_argument("--only", default="", help="comma-separated test modules or module.test names")
     parser.add_argument("--sets", default="", help=f"parameter sets to run, of {', '.join(PARAMETER_SETS)} (default all)")
-    parser.add_argument("--coverage", action="store_true", help="build with line, toggle and user coverage")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     parser.add_argument("--jobs", type=int, default=DEFAULT_JOBS,
                         help=f"builds and simulations run at once (default {DEFAULT_JOBS})")
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
@@ -370,6 +375,10 @@ def main():
         return 0
 
     run_start = time.time()
+    if args.coverage and not only and not args.sets:
+        # A full run starts from no data, so nothing left by an older run is merged
+        for stale in build_root.glob(f"*-coverage/*/{COVERAGE_FILE}"):
+            stale.unlink()
     rows = []
     if not only or "model" in only:
         start = time.time()

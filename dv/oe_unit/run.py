@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Run the unit testbenches of the order-entry engine and count their results.
 
-Usage: python3 dv/oe_unit/run.py [--build DIR] [--jobs N] [--only BENCH,...] [--rtl DIR]
+Usage: python3 dv/oe_unit/run.py [--build DIR] [--jobs N] [--only BENCH,...] [--rtl DIR] [--coverage]
 """
 
 import argparse
@@ -14,6 +14,7 @@ from pathlib import Path
 UNIT_DIR = Path(__file__).resolve().parent
 ROOT = UNIT_DIR.parent.parent
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 # txbuf is a plain SystemVerilog bench: one run per size, passed when it prints PASS and exits 0
 TXBUF_SIZES = {"small": (4, 2048), "default": (8, 4096), "large": (32, 16384)}
@@ -29,31 +30,38 @@ SCRIPTS = {
 }
 
 
-def run_txbuf(size, build, rtl):
+def bench_folder(build, name, coverage):
+    return build / (f"{name}-coverage" if coverage else name)
+
+
+def run_txbuf(size, build, rtl, coverage):
     connections, send_buffer = TXBUF_SIZES[size]
-    folder = build / "txbuf" / size
+    folder = bench_folder(build, "txbuf", coverage) / size
     folder.mkdir(parents=True, exist_ok=True)
+    data = folder / "coverage.dat"
+    data.unlink(missing_ok=True)
     sources = [str(rtl / name) for name in TXBUF_RTL] + [str(UNIT_DIR / "txbuf" / "prg_oe_txbuf_tb.sv")]
     compile_command = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Werror-USERFATAL",
                        f"-I{rtl}", "--Mdir", str(folder), "-o", "bench", "--top-module", "prg_oe_txbuf_tb",
                        f"-GCONNECTIONS={connections}", f"-GSEND_BUFFER={send_buffer}", "-CFLAGS", "-O1",
-                       *sources]
+                       *(COVERAGE_ARGS if coverage else []), *sources]
+    data_plusargs = [f"+verilator+coverage+file+{data}"] if coverage else []
     log = folder / "log.txt"
     with log.open("w") as output:
         built = subprocess.run(compile_command, stdout=output, stderr=subprocess.STDOUT).returncode == 0
         if built:
-            result = subprocess.run([str(folder / "bench"), f"+seed={TXBUF_SEED}", f"+cycles={TXBUF_CYCLES}"],
-                                    stdout=output, stderr=subprocess.STDOUT)
+            result = subprocess.run([str(folder / "bench"), f"+seed={TXBUF_SEED}", f"+cycles={TXBUF_CYCLES}",
+                                     *data_plusargs], stdout=output, stderr=subprocess.STDOUT)
     text = log.read_text(errors="replace")
     passed = built and result.returncode == 0 and re.search(r"^PASS: ", text, re.MULTILINE) is not None
     summary = f"txbuf {size}: {'pass' if passed else 'FAIL (see ' + str(log) + ')'}"
     return summary, int(passed), int(not passed)
 
 
-def run_script(name, build, rtl):
-    folder = build / name
+def run_script(name, build, rtl, coverage):
+    folder = bench_folder(build, name, coverage)
     folder.mkdir(parents=True, exist_ok=True)
-    command = [sys.executable, *SCRIPTS[name], str(folder), "--rtl", str(rtl)]
+    command = [sys.executable, *SCRIPTS[name], str(folder), "--rtl", str(rtl)] + (["--coverage"] if coverage else [])
     log = folder / "log.txt"
     with log.open("w") as output:
         status = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT).returncode
@@ -73,16 +81,23 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", help="benches to run: txbuf, txframe, rxpath, connsched")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"))
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and write one data file per simulation")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     rtl = Path(args.rtl).resolve()
     wanted = args.only.split(",") if args.only else ["txbuf", *SCRIPTS]
+    if args.coverage:
+        # Each bench starts from no data, so nothing left by an older run is merged
+        for name in wanted:
+            for stale in bench_folder(build, name, True).rglob("coverage*.dat"):
+                stale.unlink()
     jobs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         if "txbuf" in wanted:
-            jobs += [pool.submit(run_txbuf, size, build, rtl) for size in TXBUF_SIZES]
-        jobs += [pool.submit(run_script, name, build, rtl) for name in SCRIPTS if name in wanted]
+            jobs += [pool.submit(run_txbuf, size, build, rtl, args.coverage) for size in TXBUF_SIZES]
+        jobs += [pool.submit(run_script, name, build, rtl, args.coverage) for name in SCRIPTS if name in wanted]
         passed = failed = 0
         for job in jobs:
             summary, job_passed, job_failed = job.result()

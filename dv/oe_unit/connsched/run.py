@@ -20,6 +20,7 @@ CONFIGS = {
 }
 BUILD_ARGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
               "--x-assign", "unique", "--x-initial", "unique"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 TEST_TIMEOUT = 900
 RESULT = re.compile(r"^(small|default|large) +(\w+) +(pass|FAIL|not run)$", re.MULTILINE)
 
@@ -34,9 +35,9 @@ def read_known_issues():
     return names
 
 
-def build(rtl, build_dir, connections, jobs):
+def build(rtl, build_dir, connections, jobs, coverage):
     build_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *BUILD_ARGS, "-j", str(jobs), f"-I{rtl}", *[str(rtl / f) for f in RTL],
+    command = ["verilator", *BUILD_ARGS, *(COVERAGE_ARGS if coverage else []), "-j", str(jobs), f"-I{rtl}", *[str(rtl / f) for f in RTL],
                str(BENCH_DIR / f"{TOP}.sv"), "--top-module", TOP, f"-GCONNECTIONS={connections}",
                "-Mdir", str(build_dir / "obj"), "-o", "tb"]
     log = build_dir / "build.log"
@@ -45,10 +46,12 @@ def build(rtl, build_dir, connections, jobs):
     return done.returncode == 0, log
 
 
-def run_test(build_dir, test, seed, cycles):
+def run_test(build_dir, test, seed, cycles, coverage):
     log = build_dir / f"{test}.log"
     command = [str(build_dir / "obj" / "tb"), f"+test={test}", f"+seed={seed}",
                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{build_dir / f'coverage_{test}.dat'}")
     if cycles:
         command.append(f"+cycles={cycles}")
     try:
@@ -71,6 +74,7 @@ def main():
     parser.add_argument("--cycles", type=int, default=0, help="cycles of the random tests, default the bench's")
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder, for example a mutated copy")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args()
 
     rtl = Path(args.rtl).resolve()
@@ -78,7 +82,7 @@ def main():
     outcome = []
     for name in args.config or list(CONFIGS):
         build_dir = Path(args.build).resolve() / name
-        ok, log = build(rtl, build_dir, CONFIGS[name]["CONNECTIONS"], args.jobs)
+        ok, log = build(rtl, build_dir, CONFIGS[name]["CONNECTIONS"], args.jobs, args.coverage)
         if not ok:
             print(f"{name}: build failed, see {log}")
             outcome.append((name, "build", "FAIL", 0.0))
@@ -87,7 +91,7 @@ def main():
             if args.test and test not in args.test:
                 continue
             start = time.time()
-            passed, log = run_test(build_dir, test, args.seed, args.cycles)
+            passed, log = run_test(build_dir, test, args.seed, args.cycles, args.coverage)
             state = "pass" if passed else "FAIL"
             if f"unit.connsched.{test}" in known or f"unit.connsched.{test}@{name}" in known:
                 state = f"known {state}"
@@ -96,7 +100,7 @@ def main():
     # The connection table alone, in its cocotb testbench
     if not args.test or "conn" in args.test:
         command = [sys.executable, str(BENCH_DIR / "test_conn.py"), str(Path(args.build).resolve() / "conn"),
-                   "--rtl", str(rtl), "--seed", str(args.seed)]
+                   "--rtl", str(rtl), "--seed", str(args.seed)] + (["--coverage"] if args.coverage else [])
         for name in args.config or []:
             command += ["--config", name]
         log = Path(args.build).resolve() / "conn.log"

@@ -19,6 +19,7 @@ CONFIGS = {
     "large": dict(CONNECTIONS=32, tests=["mixed_traffic", "gaps_and_stalls", "receive_errors"]),
 }
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Werror-USERFATAL"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def main():
@@ -28,6 +29,7 @@ def main():
     parser.add_argument("--test", action="append", help="test name, default all of the size")
     parser.add_argument("--seed", type=int, default=20240611, help="random seed")
     parser.add_argument("--rtl", default=str(ROOT / "rtl"), help="RTL folder, for example a mutated copy")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args()
 
     rtl = Path(args.rtl).resolve()
@@ -42,7 +44,7 @@ def main():
             includes=[rtl],
             hdl_toplevel=TOP,
             parameters=dict(CONNECTIONS=config["CONNECTIONS"]),
-            build_args=BUILD_ARGS,
+            build_args=BUILD_ARGS + (COVERAGE_ARGS if args.coverage else []),
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
         )
@@ -58,7 +60,8 @@ def main():
                     hdl_toplevel_lang="verilog",
                     testcase=test,
                     seed=args.seed,
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
+                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+                    + ([f"+verilator+coverage+file+{build_dir / f'coverage_{test}.dat'}"] if args.coverage else []),
                     extra_env=dict(PRG_CONNECTIONS=str(config["CONNECTIONS"])),
                     build_dir=build_dir,
                     test_dir=build_dir / test,

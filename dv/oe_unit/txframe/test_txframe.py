@@ -1069,6 +1069,7 @@ def main():
     parser.add_argument("--test", action="append")
     parser.add_argument("--seed", type=int, default=20240611)
     parser.add_argument("--rtl", default=str(root / "rtl"))
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args()
     rtl = Path(args.rtl).resolve()
     sources = [rtl / name for name in ("prg_oe_pkg.sv", "prg_fifo.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.sv",
@@ -1083,7 +1084,8 @@ def main():
         try:
             runner.build(sources=sources, includes=[rtl], hdl_toplevel="prg_oe_txframe_tb", parameters=params,
                          build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
-                                     "-Werror-USERFATAL"],
+                                     "-Werror-USERFATAL"] + (["--coverage-line", "--coverage-user"] if args.coverage
+                                                             else []),
                          build_dir=build_dir, timescale=("1ns", "1ps"))
         except BaseException as error:  # the runner raises SystemExit when Verilator fails
             print(f"{config_name}: build failed: {error}")
@@ -1095,7 +1097,9 @@ def main():
             try:
                 runner.test(test_module="test_txframe", hdl_toplevel="prg_oe_txframe_tb", testcase=test,
                             seed=args.seed, test_dir=build_dir / test, results_xml=str(results),
-                            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
+                            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+                            + ([f"+verilator+coverage+file+{build_dir / f'coverage_{test}.dat'}"] if args.coverage
+                               else []),
                             extra_env={f"PRG_{name}": str(value) for name, value in params.items()},
                             build_dir=build_dir)
             except Exception as error:
