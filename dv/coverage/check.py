@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of the tests and check line and branch coverage of the RTL.
+"""Merge the coverage data of the tests and check line and branch coverage of the RTL and the engine's cover points.
 
 Usage: python3 dv/coverage/check.py [--build DIR] [--data DIR] [--no-run]
 """
 
 import argparse
+import re
 import subprocess
 import sys
 from collections import defaultdict
@@ -16,15 +17,26 @@ RTL = ROOT / "rtl"
 EXCLUSIONS = HERE / "exclusions.txt"
 TARGET = 90.0
 BY_RULE = "not compiled by synthesis"
+ENGINE_PREFIX = "prg_oe_"
+COVER_POINTS = ROOT / "dv" / "oe" / "tb" / "prg_oe_cover.sv"
+COVER_MIN_HITS = 10  # per cover point over the merged runs, from the test plan
 
 # Verilator files the arms of if chains and case items partly as line points, so arms are told by their comment
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
-# Every runner writes one coverage*.dat per simulation into its own folder
+# Every runner writes one coverage*.dat per simulation into its own folder. The gate counts the files
+# outside prg_oe_*.sv and the engine those files, each from its own runners' data.
 RUNNERS = {
     "unit": [sys.executable, str(ROOT / "dv" / "unit" / "run.py"), "{build}", "--coverage"],
     "top": [sys.executable, str(ROOT / "dv" / "run.py"), "--build", "{build}", "--coverage"],
+    "oe_unit": [sys.executable, str(ROOT / "dv" / "oe_unit" / "run.py"), "--build", "{build}", "--coverage"],
+    "oe": [sys.executable, str(ROOT / "dv" / "oe" / "run.py"), "--build", "{build}", "--coverage"],
 }
+BLOCKS = {"gate": ("unit", "top"), "engine": ("oe_unit", "oe")}
+
+# Benches of the engine's unit runner, each of which must leave data
+ENGINE_BENCHES = ("txbuf-coverage", "txframe-coverage", "rxpath-coverage", "connsched-coverage/small",
+                  "connsched-coverage/conn")
 
 
 def synthesis_drops(path):
@@ -136,80 +148,56 @@ def ranges(numbers):
     return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in parts)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"), help="folder for the merged data")
-    parser.add_argument("--data", default="", help="folder whose unit/ and top/ hold the runners' builds "
-                        "(default: the build folder)")
-    parser.add_argument("--no-run", action="store_true", help="only merge and check the data already there")
-    args = parser.parse_args()
-    build = Path(args.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    data = Path(args.data).resolve() if args.data else build
-    checks = {f"{name} data": [] for name in RUNNERS}
-    checks.update({"merge": [], "exclusions": [], "line coverage": [], "branch coverage": []})
+def expected_engine_data(data):
+    """Data files that a full run of the engine's runners leaves: one per planned top-level run, and
+    at least one per unit bench."""
+    sys.path.insert(0, str(ROOT / "dv" / "oe"))
+    try:
+        from run import PLAN  # noqa: E402
+    finally:
+        sys.path.pop(0)
+    files = [data / "oe" / f"{set_name}-coverage" / module / "coverage.dat"
+             for module, sets, *_ in PLAN for set_name in sets]
+    return files, [data / "oe_unit" / bench for bench in ENGINE_BENCHES]
 
-    # RUN THE TESTS
-    newest_rtl = max(path.stat().st_mtime for path in RTL.rglob("*.sv"))
-    for name, command in RUNNERS.items():
-        folder = data / name
-        errors = checks[f"{name} data"]
-        if not args.no_run:
-            for old in folder.rglob("coverage*.dat"):
-                old.unlink()
-            command = [part.format(build=folder) for part in command]
-            print(f"running {name} tests: {' '.join(command)}", flush=True)
-            with open(build / f"{name}.log", "w") as log:
-                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-            if result.returncode:
-                errors.append(f"{name} tests failed (exit {result.returncode}), see {build / f'{name}.log'}")
-        found = list(folder.rglob("coverage*.dat"))
-        if not found:
-            errors.append(f"{name} tests left no coverage data in {folder}")
-        elif min(path.stat().st_mtime for path in found) < newest_rtl:
-            errors.append(f"coverage data in {folder} is older than the RTL; run the tests again")
 
-    # MERGE
-    inputs = sorted(str(path) for name in RUNNERS for path in (data / name).rglob("coverage*.dat"))
-    merged = build / "merged.dat"
+def cover_names():
+    """Labels of the engine's cover properties, in source order."""
+    return re.findall(r"^\s*(cover_\w+)\s*:\s*$", COVER_POINTS.read_text(), re.MULTILINE)
+
+
+def merge(inputs, merged, errors):
     merged.unlink(missing_ok=True)
-    if inputs:
-        result = subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs)
-        if result.returncode or not merged.exists():
-            checks["merge"].append("verilator_coverage could not merge the data")
-        else:
-            result = subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), "--annotate-min",
-                                     "1", str(merged)], stdout=subprocess.DEVNULL)
-            if result.returncode:
-                checks["merge"].append("verilator_coverage could not annotate the sources")
-    else:
-        checks["merge"].append("no coverage data to merge")
-    print(f"merged {len(inputs)} coverage files into {merged}")
+    if not inputs:
+        errors.append("no coverage data to merge")
+        return
+    result = subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs)
+    if result.returncode or not merged.exists():
+        errors.append("verilator_coverage could not merge the data")
+        return
+    annotated = merged.parent / f"annotated_{merged.stem}"
+    result = subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+                            stdout=subprocess.DEVNULL)
+    if result.returncode:
+        errors.append("verilator_coverage could not annotate the sources")
 
-    # MEASURE
-    excluded = read_exclusions(checks["exclusions"])
-    for path in sorted(RTL.glob("*.sv")):
-        for line in synthesis_drops(path):
-            excluded[path.name].setdefault(line, BY_RULE)
-    points = read_points(merged) if merged.exists() else []
-    lines, branches, removed = measure(points, excluded)
-    if not lines:
-        checks["merge"].append("no coverage point of the RTL was found")
 
-    # REPORT
-    print(f"\n{'file':18} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excluded':>9}")
+def report(block, names, lines, branches, removed, checks):
+    """Prints the per-file table of one block and adds its two figures to the checks."""
+    print(f"\n{block} RTL")
+    print(f"{'file':24} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excluded':>9}")
     totals = [0, 0, 0, 0]
     uncovered = []
-    for name in sorted(path.name for path in RTL.glob("*.sv")):
+    for name in names:
         listed = sum(1 for reason in removed[name].values() if reason != BY_RULE)
         if name not in lines:
-            print(f"{name:18} {'no coverage points':>41} {listed:>9}")
+            print(f"{name:24} {'no coverage points':>41} {listed:>9}")
             continue
         hit_lines = sum(1 for count in lines[name].values() if count)
         hit_arms = sum(1 for count in branches[name].values() if count)
         row = [hit_lines, len(lines[name]), hit_arms, len(branches[name])]
         totals = [a + b for a, b in zip(totals, row)]
-        print(f"{name:18} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f} "
+        print(f"{name:24} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):6.1f} "
               f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):6.1f} {listed:>9}")
         missed = [line for line, count in lines[name].items() if not count]
         arms = sorted({int(arm[0]) for arm, count in branches[name].items() if not count})
@@ -217,23 +205,131 @@ def main():
             uncovered.append(f"{name}: lines {ranges(missed) or '-'}; branch arms on lines {ranges(arms) or '-'}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
-    print(f"{'total':18} {totals[0]:>6}/{totals[1]:<6} {line_total:6.1f} {totals[2]:>6}/{totals[3]:<6} "
+    print(f"{block + ' total':24} {totals[0]:>6}/{totals[1]:<6} {line_total:6.1f} {totals[2]:>6}/{totals[3]:<6} "
           f"{branch_total:6.1f}")
-    by_rule = sum(1 for name in removed for reason in removed[name].values() if reason == BY_RULE)
+    by_rule = sum(1 for name in names for reason in removed[name].values() if reason == BY_RULE)
     print(f"excluded: lines under 'excluded' come from {EXCLUSIONS.name}; {by_rule} lines with points are "
           f"assertions or simulation models and are excluded by rule")
-    print("\nnot covered:\n  " + "\n  ".join(uncovered or ["nothing"]))
-    print(f"annotated sources: {build / 'annotated'}")
+    print("not covered:\n  " + "\n  ".join(uncovered or ["nothing"]))
 
     # An empty merge gives no total, so the two figures fail with it
-    if line_total < TARGET or not lines:
-        checks["line coverage"].append(f"line coverage {line_total:.1f}% of {totals[1]} lines, below {TARGET:.0f}%")
-    if branch_total < TARGET or not lines:
-        checks["branch coverage"].append(f"branch coverage {branch_total:.1f}% of {totals[3]} arms, "
-                                         f"below {TARGET:.0f}%")
+    counted = any(name in lines for name in names)
+    if line_total < TARGET or not counted:
+        checks[f"{block} lines"].append(f"line coverage {line_total:.1f}% of {totals[1]} lines, below {TARGET:.0f}%")
+    if branch_total < TARGET or not counted:
+        checks[f"{block} branches"].append(f"branch coverage {branch_total:.1f}% of {totals[3]} arms, "
+                                           f"below {TARGET:.0f}%")
+
+
+def report_covers(points, errors):
+    """Sums the hits of each cover point of the engine over instances and runs, and fails on a point
+    below its minimum, a point without data, or data naming a point that the source does not have."""
+    names = cover_names()
+    hits = {name: 0 for name in names}
+    seen = set()
+    for fields, count in points:
+        if fields.get("t") != "user" or Path(fields["f"]).resolve() != COVER_POINTS:
+            continue
+        name = fields.get("o", "")
+        if name not in hits:
+            errors.append(f"the data names a cover point that {COVER_POINTS.name} lacks: {name}")
+            continue
+        seen.add(name)
+        hits[name] += count
+    print(f"\nengine cover points, at least {COVER_MIN_HITS} hits each")
+    for name in names:
+        mark = "" if hits[name] >= COVER_MIN_HITS and name in seen else "  below the minimum"
+        print(f"  {hits[name]:8}  {name}{mark}")
+    if not names:
+        errors.append(f"no cover point found in {COVER_POINTS}")
+    missing = [name for name in names if name not in seen]
+    if missing:
+        errors.append(f"{len(missing)} cover points have no data: {', '.join(missing)}")
+    rare = [name for name in names if name in seen and hits[name] < COVER_MIN_HITS]
+    if rare:
+        errors.append(f"{len(rare)} cover points have fewer than {COVER_MIN_HITS} hits: "
+                      + ", ".join(f"{name} ({hits[name]})" for name in rare))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"), help="folder for the merged data")
+    parser.add_argument("--data", default="", help="folder whose unit/, top/, oe_unit/ and oe/ hold the runners' "
+                        "builds (default: the build folder)")
+    parser.add_argument("--no-run", action="store_true", help="only merge and check the data already there")
+    parser.add_argument("--blocks", default=",".join(BLOCKS), help=f"blocks to check, of {', '.join(BLOCKS)}")
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    data = Path(args.data).resolve() if args.data else build
+    blocks = [name for name in args.blocks.split(",") if name]
+    unknown = [name for name in blocks if name not in BLOCKS]
+    if unknown:
+        print(f"unknown blocks: {', '.join(unknown)}; known: {', '.join(BLOCKS)}")
+        return 1
+    runners = [runner for block in blocks for runner in BLOCKS[block]]
+    checks = {f"{name} data": [] for name in runners}
+    for block in blocks:
+        checks.update({f"{block} merge": [], f"{block} lines": [], f"{block} branches": []})
+    checks["exclusions"] = []
+    if "engine" in blocks:
+        checks["engine cover points"] = []
+
+    # RUN THE TESTS
+    newest_rtl = max(path.stat().st_mtime for path in RTL.rglob("*.sv"))
+    newest_engine = max(newest_rtl, COVER_POINTS.stat().st_mtime)
+    for name in runners:
+        folder = data / name
+        errors = checks[f"{name} data"]
+        if not args.no_run:
+            for old in folder.rglob("coverage*.dat"):
+                old.unlink()
+            command = [part.format(build=folder) for part in RUNNERS[name]]
+            print(f"running {name} tests: {' '.join(command)}", flush=True)
+            with open(build / f"{name}.log", "w") as log:
+                result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            if result.returncode:
+                errors.append(f"{name} tests failed (exit {result.returncode}), see {build / f'{name}.log'}")
+        found = list(folder.rglob("coverage*.dat"))
+        newest = newest_engine if name in BLOCKS["engine"] else newest_rtl
+        if not found:
+            errors.append(f"{name} tests left no coverage data in {folder}")
+        elif min(path.stat().st_mtime for path in found) < newest:
+            errors.append(f"coverage data in {folder} is older than the RTL or the cover points; run the tests again")
+    if "engine" in blocks:
+        files, benches = expected_engine_data(data)
+        absent = [path for path in files if not path.exists()]
+        if absent:
+            checks["oe data"].append(f"{len(absent)} planned runs left no data, the first {absent[0]}")
+        for bench in benches:
+            if not any(bench.rglob("coverage*.dat")):
+                checks["oe_unit data"].append(f"no coverage data in {bench}")
+
+    # MERGE AND MEASURE
+    excluded = read_exclusions(checks["exclusions"])
+    for path in sorted(RTL.glob("*.sv")):
+        for line in synthesis_drops(path):
+            excluded[path.name].setdefault(line, BY_RULE)
+    files = sorted(path.name for path in RTL.glob("*.sv"))
+    for block in blocks:
+        inputs = sorted(str(path) for name in BLOCKS[block] for path in (data / name).rglob("coverage*.dat"))
+        merged = build / ("merged.dat" if block == "gate" else f"merged_{block}.dat")
+        merge(inputs, merged, checks[f"{block} merge"])
+        print(f"merged {len(inputs)} {block} coverage files into {merged}")
+        points = read_points(merged) if merged.exists() else []
+        lines, branches, removed = measure(points, excluded)
+        names = [name for name in files if name.startswith(ENGINE_PREFIX) == (block == "engine")]
+        if not any(name in lines for name in names):
+            checks[f"{block} merge"].append("no coverage point of the RTL was found")
+        report(block, names, lines, branches, removed, checks)
+        if block == "engine":
+            report_covers(points, checks["engine cover points"])
+    print(f"annotated sources: {build}/annotated_*")
+
+    # REPORT
     print()
     for name, errors in checks.items():
-        print(f"{name:16} {'pass' if not errors else 'FAIL'}")
+        print(f"{name:20} {'pass' if not errors else 'FAIL'}")
         for error in errors:
             print(f"  ERROR: {error}")
     failed = sum(1 for errors in checks.values() if errors)
