@@ -53,6 +53,7 @@ PLAN = [
     ("test_lifecycle", ("small", "default", "wide"), 900, None),
     ("test_rxerrors", ("small", "default"), 900, None),
     ("test_corners", ALL, 900, None),
+    ("test_closure", ("small", "default"), 600, None),
 ]
 
 SEED = 20261221

@@ -1,0 +1,157 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model.registers import TICK_CYCLES, ConnReg, Counter, Reg, Resp, State, conn_address, counter_address
+from tb.env import Env, budget_ns
+from test_meets import HELD
+from test_recovery import (
+    START_SLACK,
+    counters,
+    expiry_window,
+    frames,
+    open_connection,
+    reopen_after_close,
+    send_back_to_back,
+    start_engine,
+    wait_or_fail,
+)
+
+BUDGET_CYCLES = 200000
+UNMAPPED = 0x3F0
+
+
+def pauses(env, probability):
+    while True:
+        yield env.rng.random() < probability
+
+
+# REGISTER RESPONSES HELD BY THE MASTER
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def register_responses_stalled(dut):
+    """BREADY and RREADY low for random stretches: each response is held unchanged until it is taken."""
+    env = Env(dut, seed=701)
+    await env.start(connections=2)
+    env.start_peer()
+    env.csr.write_if.b_channel.set_pause_generator(pauses(env, 0.6))
+    env.csr.read_if.r_channel.set_pause_generator(pauses(env, 0.6))
+
+    # Responses must not change while stalled
+    stalls = {"b": 0, "r": 0}
+    faults = []
+    held = {}
+
+    def watch(t):
+        for name, valid, ready, value in (
+            ("b", dut.o_csr_bvalid, dut.i_csr_bready, (dut.o_csr_bresp,)),
+            ("r", dut.o_csr_rvalid, dut.i_csr_rready, (dut.o_csr_rdata, dut.o_csr_rresp)),
+        ):
+            sample = tuple(int(v.value) for v in value)
+            if name in held and (not int(valid.value) or sample != held[name]):
+                faults.append(f"cycle {t}: {name} response changed while stalled")
+            held.pop(name, None)
+            if int(valid.value) and not int(ready.value):
+                stalls[name] += 1
+                held[name] = sample
+
+    env.cycle_hooks.append(watch)
+
+    # Writes and reads answered OKAY and SLVERR, with traffic beside them
+    for round_index in range(12):
+        env.send_message(round_index % 2, env.random_payload(env.rng.randint(1, 256)))
+        await env.write_ok(Reg.IRQ_ENABLE, env.rng.randrange(256))
+        assert await env.write(UNMAPPED, round_index) == Resp.SLVERR, "write to an unmapped address was not refused"
+        assert await env.write(Reg.TIME, round_index) == Resp.OKAY, "write to a read-only register was refused"
+        _, resp = await env.read(UNMAPPED)
+        assert resp == Resp.SLVERR, "read of an unmapped address was not refused"
+        await env.read(Reg.TIME)
+        await env.read(counter_address(Counter.MSG_ACCEPTED))
+        await env.read(conn_address(round_index % 2, ConnReg.SND_NXT))
+    await env.quiesce()
+    await env.check_registers()
+
+    env.cycle_hooks.remove(watch)
+    env.csr.write_if.b_channel.set_pause_generator(None)
+    env.csr.read_if.r_channel.set_pause_generator(None)
+    assert not faults, faults[0]
+    assert stalls["b"] and stalls["r"], f"responses were never stalled ({stalls})"
+    env.log.info(f"closure stalls: {stalls['b']} write and {stalls['r']} read response cycles held")
+    env.finish()
+
+
+# RETRANSMIT_TIMEOUT OF ZERO
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def zero_timeout_taken_as_one(dut):
+    """RETRANSMIT_TIMEOUT 0 acts as one tick: with every frame lost, expiries come one tick apart until failure."""
+    retry_limit = 3
+    env = Env(dut, seed=703)
+    await start_engine(env, timeout=0, backoff_limit=0, retry_limit=retry_limit)
+    p0 = await open_connection(env, 0)
+    env.start_peer()
+    env.peer.ack_delay = (HELD, HELD)
+    env.peer.engine_filter = lambda conn, kind, seq, payload: bool(payload)
+
+    await send_back_to_back(env, 0, [env.random_payload(64)])
+    failed = {}
+    env.cycle_hooks.append(lambda t: failed.setdefault("cycle", t) if int(dut.o_irq.value) else None)
+    await env.write_ok(Reg.IRQ_ENABLE, 0xFF)
+    await wait_or_fail(env, lambda: "cycle" in failed, 20 * TICK_CYCLES, "the connection did not fail")
+
+    sent = frames(env, p0, ("new",))
+    resends = frames(env, p0, ("resend",))
+    assert len(sent) == 1 and len(resends) == retry_limit, f"{len(sent)} sends and {len(resends)} resends"
+    earliest, latest = expiry_window(sent[0][1], 1)
+    assert earliest <= resends[0][0] <= latest, f"first resend in cycle {resends[0][0]}, outside {earliest} to {latest}"
+    starts = [frame[0] for frame in resends]
+    for first, second in zip(starts, starts[1:]):
+        assert abs(second - first - TICK_CYCLES) <= START_SLACK, f"resends {second - first} cycles apart, not one tick"
+
+    await ClockCycles(dut.i_clk, 20)
+    state = await env.read_state(0)
+    assert state["state"] == State.FAILED, f"STATE after the last expiry {state}"
+    await env.check_registers()
+    env.finish(streams=False)
+
+
+# A CLOSE IN EACH CYCLE OF A MESSAGE
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def abort_at_each_message_beat(dut):
+    """ABORT of c placed from before the first beat to after the last beat of a four-beat message of c."""
+    env = Env(dut, seed=702)
+    await start_engine(env, timeout=1406)
+    await open_connection(env, 0)
+    env.start_peer()
+    model = env.model
+    outcomes = []
+
+    for offset in range(-4, 14):
+        name = f"message offered {offset} cycles after the ABORT write starts"
+        before = (await counters(env, Counter.MSG_DROP_CONN))[Counter.MSG_DROP_CONN]
+        accepted = len(model.messages)
+        write_start = env.cycle + 20
+        env.log.info(f"closure: {name}, write from cycle {write_start}")
+        sender = cocotb.start_soon(env.send_at(env.message_frame(0, env.random_payload(64)), write_start + offset))
+        await env.drive_at(write_start)
+        assert await env.abort(0) == Resp.OKAY, f"{name}: ABORT refused"
+        await sender
+        await ClockCycles(dut.i_clk, 40)
+        dropped = (await counters(env, Counter.MSG_DROP_CONN))[Counter.MSG_DROP_CONN] - before
+        outcomes.append(dropped)
+        state = await env.read_state(0)
+        assert state["state"] == State.CLOSED, f"{name}: STATE {state} after the ABORT"
+
+        # The reopened connection takes the next message whole
+        await reopen_after_close(env, 0)
+        env.send_message(0, env.random_payload(48))
+        await env.quiesce()
+        assert len(model.messages) > accepted, f"{name}: no message was recorded"
+
+    # Early offsets drop at the first beat or close first; late ones end before the close
+    assert 1 in outcomes and 0 in outcomes, f"the sweep did not cross the close ({outcomes})"
+    await env.check_registers()
+    env.finish()
