@@ -1,9 +1,20 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from model.registers import TICK_CYCLES, ConnReg, Counter, Reg, Resp, State, conn_address, counter_address
+from model.registers import (
+    TICK_CYCLES,
+    ConnReg,
+    Counter,
+    Opcode,
+    Reg,
+    Resp,
+    State,
+    command,
+    conn_address,
+    counter_address,
+)
 from tb.env import Env, budget_ns
-from test_meets import HELD
+from test_meets import HELD, receive_at
 from test_recovery import (
     START_SLACK,
     counters,
@@ -116,6 +127,93 @@ async def zero_timeout_taken_as_one(dut):
     env.finish(streams=False)
 
 
+# OPEN AND DRAIN REPEATED
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def open_meets_first_beat_each_connection(dut):
+    """A first beat in the BVALID cycle of OPEN for each connection in turn is dropped, since it sees the connection
+    closed; the connection is then aborted for the next round."""
+    env = Env(dut, seed=707)
+    await env.start(connections=0)
+    env.start_peer()
+    model = env.model
+    issue = env.cycle + 4
+    await env.drive_at(issue)
+    await env.write_ok(Reg.IRQ_ENABLE, 0xF)
+    lead = env.write_log[-1][0] - issue
+    for round_index in range(6):
+        c = round_index % env.connections
+        await env.setup(c)
+        before = model.counters[Counter.MSG_DROP_CONN]
+        first = env.cycle + 20
+        message = cocotb.start_soon(env.send_at(env.message_frame(c, env.random_payload(16)), first))
+        await env.drive_at(first - lead)
+        assert await env.write(Reg.COMMAND, command(Opcode.OPEN, c)) == Resp.OKAY, f"OPEN of {c} refused"
+        await message
+        assert env.write_log[-1][0] == first, f"OPEN of {c} answered in cycle {env.write_log[-1][0]}, not {first}"
+        await env.quiesce()
+        assert model.counters[Counter.MSG_DROP_CONN] == before + 1, f"round {round_index}: the first beat was taken"
+        assert await env.abort(c) == Resp.OKAY, f"ABORT of {c} refused"
+        await ClockCycles(dut.i_clk, 20)
+        env.peer.retire(env.peer.conns[c])
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def drain_of_idle_connection(dut):
+    """DRAIN of an idle connection closes it at its next tick, and OPEN starts it again."""
+    env = Env(dut, seed=708)
+    await start_engine(env, timeout=1406)
+    await open_connection(env, 0)
+    env.start_peer()
+    for round_index in range(3):
+        env.send_message(0, env.random_payload(32))
+        await env.quiesce()
+        written = env.cycle
+        assert await env.drain(0) == Resp.OKAY, "DRAIN refused"
+        assert env.cycle - written <= TICK_CYCLES + 40, f"round {round_index}: the drain took {env.cycle - written} cycles"
+        state = await env.read_state(0)
+        assert state["state"] == State.CLOSED, f"round {round_index}: STATE {state} after the drain"
+        await reopen_after_close(env, 0)
+    await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+# A COMMAND ON THE TICK OF ITS CONNECTION
+
+
+@cocotb.test(timeout_time=budget_ns(2 * BUDGET_CYCLES), timeout_unit="ns")
+async def abort_meets_tick(dut):
+    """ABORT of c answered around the tick of c while its timer runs: the close wins and the timer stops."""
+    env = Env(dut, seed=706)
+    await start_engine(env, timeout=1406)
+    await open_connection(env, 0)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (HELD, HELD)
+    for repeat in range(5):
+        for lead in range(1, 6):
+            name = f"ABORT written {lead} cycles before the tick, round {repeat}"
+            env.send_message(0, env.random_payload(64))
+            await env.wait_for(lambda: env.model.conns[0].snd_nxt != env.model.conns[0].snd_una)
+            _, running = await env.read_timer(0)
+            assert running, f"{name}: timer stopped with data outstanding"
+            tick = env.model.tick_after(0, env.cycle + 40)
+            await env.drive_at(tick - lead)
+            assert await env.abort(0) == Resp.OKAY, f"{name}: ABORT refused"
+            await ClockCycles(dut.i_clk, 20)
+            _, running = await env.read_timer(0)
+            assert not running, f"{name}: timer still running after the close"
+            await reopen_after_close(env, 0)
+            peer.ack_delay = (HELD, HELD)
+    await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
 # A CLOSE IN EACH CYCLE OF A MESSAGE
 
 
@@ -153,5 +251,40 @@ async def abort_at_each_message_beat(dut):
 
     # Early offsets drop at the first beat or close first; late ones end before the close
     assert 1 in outcomes and 0 in outcomes, f"the sweep did not cross the close ({outcomes})"
+    await env.check_registers()
+    env.finish()
+
+
+# A COMMAND AND A SEGMENT OF ITS CONNECTION
+
+
+@cocotb.test(timeout_time=budget_ns(4 * BUDGET_CYCLES), timeout_unit="ns")
+async def abort_meets_segment(dut):
+    """ABORT of c placed from before to after the arrival of a segment of c, for several segment sizes."""
+    env = Env(dut, seed=705)
+    await start_engine(env, timeout=1406)
+    await open_connection(env, 0)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (HELD, HELD)
+    delivered = []
+    for size in (1, 16, 40, 100, 300):
+        for offset in range(-14, 6):
+            name = f"{size}-byte segment arriving {offset} cycles after the ABORT write starts"
+            before = len(env.app_bytes.get(0, b""))
+            write_start = env.cycle + 30
+            env.log.info(f"closure: {name}, write from cycle {write_start}")
+            segment = peer.data_segment(peer.conns[0], size)
+            arrival = cocotb.start_soon(receive_at(env, segment, write_start + offset))
+            await env.drive_at(write_start)
+            assert await env.abort(0) == Resp.OKAY, f"{name}: ABORT refused"
+            await arrival
+            await ClockCycles(dut.i_clk, 40)
+            delivered.append(len(env.app_bytes.get(0, b"")) - before)
+            await reopen_after_close(env, 0)
+            peer.ack_delay = (HELD, HELD)
+            await ClockCycles(dut.i_clk, 20)
+    assert any(delivered) and not all(delivered), f"the sweep did not cross the close ({delivered})"
+    await env.quiesce()
     await env.check_registers()
     env.finish()
