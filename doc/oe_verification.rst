@@ -491,6 +491,9 @@ findings), and test_targets one per target (see Targets).
    * - test_rxerrors
      - small, default
      - 900 s
+   * - test_closure
+     - small, default
+     - 600 s
 
 Corner cases
 ------------
@@ -724,21 +727,25 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets, 242 test runs and the model
-       self-tests, TEST_JOBS at a time
+     - dv/oe/run.py on all five sets with ``--coverage``, 256 test runs and
+       the model self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
-     - dv/oe_unit/run.py, 88 runs (txbuf 3, txframe 24, rxpath 14,
-       connsched 36 and conn 11)
+     - dv/oe_unit/run.py with ``--coverage``, 88 runs (txbuf 3, txframe 24,
+       rxpath 14, connsched 36 and conn 11)
    * - ``make test``
      - both of the above beside the gate's tests
+   * - ``make coverage``
+     - the engine's line, branch and cover-point check on the data that
+       ``make test`` left, beside the gate's
    * - ``make model``
      - the protocol model runs, outside CI
 
 dv/oe/run.py takes ``--only`` with module or module.test names, ``--sets``,
-``--jobs``, ``--build``, ``--rtl`` and ``--list``, and prints a table of
-results and of the measured targets. dv/oe_unit/run.py takes ``--only`` with
-bench names, ``--jobs``, ``--build`` and ``--rtl``, and the runner of each
-bench also takes ``--config``, ``--test`` and ``--seed``. Both runners end
+``--jobs``, ``--build``, ``--rtl``, ``--coverage`` and ``--list``, and prints
+a table of results and of the measured targets. dv/oe_unit/run.py takes
+``--only`` with bench names, ``--jobs``, ``--build``, ``--rtl`` and
+``--coverage``, and the runner of each bench also takes ``--config``,
+``--test``, ``--seed`` and ``--coverage``. Both runners end
 with ``N passed, N failed``. A failing test listed in dv/known_issues.txt
 (``oe.`` or ``unit.connsched.`` names) counts as neither. Setting PRG_SEED
 moves the seeds of the mixed, stress and impairment tests, to explore beyond
@@ -831,12 +838,319 @@ Over every test that prints its counters, 2,085 frames were aborted for a
 late verdict, 1,105 of their messages were sent again after a pass and 980
 discarded after a cancel.
 
+Coverage
+--------
+
+Both engine runners take ``--coverage``, which builds with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per
+simulation (per module and set at the top level, per test in the unit
+benches, per size for txbuf). ``make test`` passes it to both. The top-level
+coverage builds also bind the cover points of dv/oe/tb/prg_oe_cover.sv into
+prg_oe_top. Plain builds, which the mutants use, leave them out.
+
+``make coverage`` runs dv/coverage/check.py, which merges the engine's data
+apart from the gate's and counts lines and branch arms of rtl/prg_oe_*.sv by
+the gate's rules (see the Albany-PTR verification plan, Coverage). The shared
+files (prg_fifo.sv and the RAM wrappers) count in the gate's figure only. The
+engine's table ends with its own total line, and the check fails when:
+
+- either engine total is below 90%;
+- a run planned in dv/oe/run.py or one of the txbuf, txframe, rxpath,
+  connsched and conn benches left no data;
+- any engine data is older than an RTL file or the cover points;
+- a cover point has fewer than 10 hits, has no data, or the data names a
+  point that the source lacks.
+
+Exclusions are matched by the text of the source line, so they do not depend
+on line numbers. The engine has two, the lines of the parameter range
+function in prg_oe_top.sv, which is evaluated only during elaboration.
+
+Figures
+~~~~~~~
+
+We ran ``make test-oe-unit test-oe`` with TEST_JOBS=2 and then
+``python3 dv/coverage/check.py --blocks engine --no-run`` on its data.
+test_closure was written after that run, and its runs on small and default
+were added with ``dv/oe/run.py --coverage --only test_closure`` on the same
+builds and RTL. The figures below include them. 157 data files were merged
+before test_closure and 159 after it. The designers are changing several
+engine files, so the figures must be measured again after integration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - prg_oe_conn.sv
+     - 308 of 310
+     - 103 of 104
+   * - prg_oe_csr.sv
+     - 295 of 295
+     - 111 of 111
+   * - prg_oe_csr_counters.sv
+     - 80 of 80
+     - 11 of 12
+   * - prg_oe_pkg.sv
+     - 8 of 8
+     - none
+   * - prg_oe_rxfifo.sv
+     - 24 of 24
+     - 11 of 11
+   * - prg_oe_rxout.sv
+     - 101 of 101
+     - 33 of 34
+   * - prg_oe_rxparse.sv
+     - 271 of 271
+     - 101 of 101
+   * - prg_oe_sched.sv
+     - 195 of 195
+     - 69 of 69
+   * - prg_oe_txbuf.sv
+     - 171 of 171
+     - 52 of 52
+   * - prg_oe_txbuf_walk.sv
+     - 258 of 258
+     - 106 of 106
+   * - prg_oe_txframe.sv
+     - 248 of 248
+     - 69 of 69
+   * - prg_oe_txframe_csum.sv
+     - 57 of 57
+     - 8 of 8
+   * - prg_oe_txframe_host.sv
+     - 55 of 55
+     - 15 of 15
+   * - prg_oe_txframe_out.sv
+     - 61 of 61
+     - 24 of 24
+   * - prg_oe_txin.sv
+     - 186 of 186
+     - 66 of 66
+   * - engine total
+     - 2318 of 2320 (99.9%)
+     - 779 of 782 (99.6%)
+
+prg_oe_top.sv has no coverage point left after its two excluded lines. Before
+test_closure the total was 2317 of 2320 lines and 775 of 782 arms. The closure
+tests took the zero-timeout arm of prg_oe_conn.sv, the stalled write and read
+responses of prg_oe_csr.sv and the close in the cycle of a message's last beat
+in prg_oe_txin.sv. As for the gate, line coverage says little on its own,
+since most of a pipeline runs in every cycle.
+
+Three arms are not taken, and none is excluded:
+
+- prg_oe_conn.sv, the timer at an expiry with snd_una = snd_nxt and no probe
+  wanted, in the cycle in which a message frame ends good. The RTL restarts
+  the timer. The specification gives "stopped" for that expiry and "started"
+  for a good end while the timer is stopped, but not the outcome when both
+  fall in one cycle, so no test is written for it.
+- prg_oe_csr_counters.sv, the saturation of a counter at 0xFFFFFFFF. It needs
+  2^32 events of one kind, and no register presets a counter.
+- prg_oe_rxout.sv, the all-ones keep of a flush beat, which needs 16 or more
+  bytes left when a segment's stored words run out. We found no stimulus
+  that reaches it and did not prove that none exists.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` on prg_oe_top's own nets and ports,
+so it does not depend on the units' internals. It does depend on the names
+of those nets and of the struct fields it reads, and a rename makes the
+coverage builds fail to compile rather than pass unnoticed. An ACK is taken as applied in
+the cycle before snd_una of the connection view changes, a segment as
+accepted in the cycle before rcv_nxt changes, and an expiry as c's tick
+(TIME[7:0] = c) with one tick left on a running timer. An event that meets
+one of these is delayed by a cycle in the cover module to line up with it. A
+point counts cycles, so a condition that lasts (a full verdict queue, a full
+send buffer, a go-back across 2^32) counts every cycle it holds. Every point
+needs 10 hits over the merged runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Point
+     - Counted when
+     - Hits
+   * - cover_grant_meets_ack
+     - a grant of c in the cycle in which an ACK of c is applied
+     - 490
+   * - cover_grant_meets_accepted_segment
+     - a grant of c in the cycle in which a segment of c is accepted
+     - 205
+   * - cover_verdict_during_last_beat
+     - a speculative frame ends late and its verdict is known at its end
+     - 336
+   * - cover_frame_end_meets_grant
+     - a frame end of c and a grant of c in one cycle
+     - 208
+   * - cover_frame_end_meets_ack
+     - a frame end of c in the cycle in which an ACK of c is applied
+     - 625
+   * - cover_frame_end_meets_pending_set
+     - a good frame end of c that carried rcv_nxt, and the pending ACK still
+       set after it
+     - 549
+   * - cover_open_meets_first_beat
+     - OPEN of c takes effect in the cycle of a first beat for c
+     - 18
+   * - cover_open_of_live_connection
+     - OPEN of a live connection answered SLVERR
+     - 16
+   * - cover_first_beat_meets_verdict
+     - a verdict transferred in the cycle after its first beat
+     - 23
+   * - cover_expiry_meets_ack
+     - c's timer expires in the cycle in which an ACK of c is applied
+     - 9 (below)
+   * - cover_third_duplicate_in_go_back
+     - the duplicate ACK count of c reaches three during a go-back
+     - 96
+   * - cover_ack_passes_resend
+     - an ACK of c passes the whole message waiting to be resent
+     - 66
+   * - cover_cancel_meets_ack
+     - a cancel of a message of c in the cycle in which an ACK of c is applied
+     - 48
+   * - cover_close_meets_frame
+     - a close of c while a frame of c is granted or on the MAC stream
+     - 32
+   * - cover_close_meets_message
+     - a close of c while a message of c is in progress at the input
+     - 5 (below)
+   * - cover_command_meets_segment
+     - a command and a segment summary of the same connection in one cycle
+     - 0 (below)
+   * - cover_command_meets_tick
+     - a command for c on c's tick with its timer running
+     - 10
+   * - cover_verdict_queue_full
+     - 32 speculative first beats wait for their verdicts
+     - 114,357
+   * - cover_send_buffer_full
+     - an established connection without room
+     - 75,552
+   * - cover_app_room_drop, cover_host_room_drop
+     - a segment or host frame dropped for receive FIFO room
+     - 56, 70
+   * - cover_message_gap
+     - a message dropped for a gap
+     - 40
+   * - cover_fast_retransmission, cover_timeout, cover_window_probe
+     - a fast retransmission, an expiry with data outstanding, a probe grant
+     - 373, 445, 115
+   * - cover_recovery_across_wrap
+     - a go-back whose recover point lies across 2^32 from snd_una
+     - 6,319
+   * - cover_close_abort, cover_peer_reset, cover_drain_end,
+       cover_retry_failure
+     - a close by ABORT, by the peer's RST, at the end of a drain, at the
+       retry limit
+     - 107, 27, 14, 11
+   * - cover_reopen
+     - OPEN of a connection opened before
+     - 99
+   * - cover_reset_with_frame_on_wire
+     - reset asserted while a frame was on the MAC stream
+     - 52
+
+So ``make coverage`` fails on the engine's cover points for now. The three
+points below their minimum are:
+
+- cover_command_meets_segment. test_closure.abort_meets_segment sweeps it but
+  stops at an RTL assertion before it gets there (see Closure tests).
+- cover_close_meets_message. test_closure.abort_at_each_message_beat reaches
+  it once per set and then stops at an RTL assertion, and test_lifecycle
+  reaches it once on each of its sets.
+- cover_expiry_meets_ack, which test_corners, test_recovery and test_impair
+  reach by chance, nine times in all. No test places an ACK on an expiry
+  tick on purpose at the top level.
+
+Closure tests
+~~~~~~~~~~~~~
+
+dv/oe/tests/test_closure.py holds the directed tests written for the holes
+above. Each tests a rule of the specification, the model checks every
+response, frame and counter, and each asserts the following on top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 42 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - register_responses_stalled
+     - BREADY and RREADY low in 60% of cycles under writes and reads answered
+       OKAY and SLVERR, with messages beside them
+     - each response held unchanged until taken, and both kinds stalled
+   * - zero_timeout_taken_as_one
+     - RETRANSMIT_TIMEOUT 0, BACKOFF_LIMIT 0, every data frame lost
+     - the resends one tick apart, and the connection failed
+   * - open_meets_first_beat_each_connection
+     - six OPENs answered in the cycle of a first beat for the connection
+     - each message dropped for its closed connection
+   * - drain_of_idle_connection
+     - DRAIN of a connection with nothing queued, three times
+     - closed within a tick, STATE closed, reopened
+   * - abort_meets_tick
+     - ABORT answered 1 to 5 cycles around c's tick with a message
+       outstanding, five rounds
+     - the timer stopped after the close
+   * - abort_at_each_message_beat
+     - ABORT placed from before the first beat to after the last beat of a
+       four-beat message
+     - the sweep crossed the close; known issue
+   * - abort_meets_segment
+     - ABORT placed around the arrival of segments of 1 to 300 bytes
+     - the sweep crossed the close; known issue
+
+The last two fail and are listed in dv/known_issues.txt. With an ABORT that
+closes connection 0 in the cycle after a message's first beat, a non-host
+frame of the closed connection is granted two cycles later and the assertion
+grant_only_when_live in prg_oe_conn stops the simulation. abort_meets_segment,
+run alone, shows the same assertion after a segment that ends three cycles
+before the close, and before that a pure ACK frame whose last beat is first
+offered in the close cycle ending without the abort mark. Because the first
+of the two stops the simulator, abort_meets_segment does not start in the
+module's run and shows as a known failure with no simulated time.
+
+Run time
+~~~~~~~~
+
+We timed the engine's part of ``make test`` at TEST_JOBS=2, first on plain
+builds and then on coverage builds of the same tree before test_closure. The
+machine was shared with other builds, with a load average of 7 to 15, so the
+figures are rough.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Plain
+     - Coverage
+   * - ``make test-oe-unit``
+     - about 717 s
+     - 897 s
+   * - ``make test-oe``
+     - 790 s
+     - 1,051 s
+   * - both
+     - 1,507 s
+     - 1,948 s (+441 s, +29%)
+
+The largest part of the top-level increase is the build of the large and
+wide sets (440 and 512 s against 180 and 155 s). test_closure adds under 10 s
+of simulation per set. The plain unit figure is the whole run less the
+top-level runner's own time. We did not time TEST_JOBS=4, which CI uses.
+
 What is not covered yet
 -----------------------
 
-- Coverage. The engine's tests run on plain builds, and no line, branch or
-  cover-point figure is collected for the engine. There is no coverage
-  closure for it.
+- Coverage. Three branch arms are not taken, and three cover points are
+  below their minimum, so ``make coverage`` fails on the engine's cover
+  points (see Coverage). The figures are from this tree before integration.
 - Formal. No property of the engine is proved.
 - Layout. This plan has no layout result of the engine's current RTL.
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make

@@ -1188,8 +1188,10 @@ without a reason or whose line no longer exists fails the check. The list
 holds two lines of prg_top.sv, the parameter range function, which is
 evaluated only during elaboration. The target fails when either total is below
 90%, when a runner left no data or data older than an RTL file, or when the
-merge fails. Without ``--no-run``, check.py runs both runners itself first.
-Annotated sources are written to the build folder.
+merge fails. Without ``--no-run``, check.py runs the runners itself first.
+Annotated sources are written to the build folder. The same script checks
+the order-entry engine's files apart from these, from the engine's own
+runners, and its figures are in the engine's test plan.
 
 The figures below come from the CI run recorded in the README, over the six
 sets and the four unit configurations (small and large for the open-order and

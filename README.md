@@ -171,8 +171,8 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default builds of both blocks (and the engine's smallest and largest), Verible format check, and the parameter range checks of both |
 | `make elab` | Yosys reads each block whole; no latch, loop, undriven or multiply driven net |
-| `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets with coverage collected, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, and the gate in front of the engine (dv/adapter) |
-| `make coverage` | line and branch coverage of the gate from the data `make test` left, 90% required, and the interaction bins |
+| `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, all with coverage collected, and the gate in front of the engine (dv/adapter) |
+| `make coverage` | line and branch coverage of the gate and, counted apart, of the engine from the data `make test` left, 90% required for each, the gate's interaction bins and the engine's cover points |
 | `make formal` | SymbiYosys proofs of the gate at small sizes, and the same properties in Verilator |
 | `make mutants` | the gate's 59 deliberate one-line RTL faults in two draws and the engine's 30, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the gate's default build on ASAP7 and a timing report |
@@ -313,10 +313,14 @@ connections, 4,096 bytes) unless the row says otherwise.
   60 that this README sets for both blocks. The 89 mutant rows took 46 of
   them at three jobs on a shared machine; the engine's rows tested with the
   connsched bench each need five to six minutes. The rows were not moved to
-  shorter tests.
-- The engine has no coverage closure and no formal proofs yet, and it has
-  not been placed or routed. Its synthesis figures have no wires, and hold is
-  not repaired at that step.
+  shorter tests. The engine's tests now run on coverage builds, which made
+  its part of `make test` 29% longer at two jobs (1,948 s against 1,507 s),
+  so the next run will be longer still.
+- Three of the engine's cover points are below their minimum, so `make
+  coverage` fails on them (see the Order-entry TCP engine test plan,
+  Coverage). The engine has no formal proofs yet, and it has not been placed
+  or routed. Its synthesis figures have no wires, and hold is not repaired at
+  that step.
 - prg_oe_conn and prg_oe_sched were written while the pipeline model was
   still being finished, and their retransmission and lifecycle logic while
   the models were being extended to those rules. The models' cases (the
