@@ -36,7 +36,7 @@ lint-oe:
 	verilator --lint-only -Wall -Irtl -f rtl/prg_oe.f --top-module prg_oe_top -GCONNECTIONS=32 -GSEND_BUFFER=16384
 	verilator --lint-only -Wall -Irtl -f rtl/prg_oe.f --top-module prg_oe_top -GCONNECTIONS=4 -GSEND_BUFFER=2048
 	slang --quiet --top prg_oe_top -f rtl/prg_oe.f -G CONNECTIONS=$(CONNECTIONS) -G SEND_BUFFER=$(SEND_BUFFER)
-	for file in $(OE_FILES) $(wildcard dv/oe_unit/*/*.sv); do verible-verilog-format --verify $$file || exit 1; done
+	for file in $(OE_FILES) $(wildcard dv/oe_unit/*/*.sv) $(wildcard dv/oe/tb/*.sv); do verible-verilog-format --verify $$file || exit 1; done
 
 .PHONY: lint-params
 lint-params:
