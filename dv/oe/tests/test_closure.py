@@ -108,7 +108,6 @@ async def zero_timeout_taken_as_one(dut):
     await send_back_to_back(env, 0, [env.random_payload(64)])
     failed = {}
     env.cycle_hooks.append(lambda t: failed.setdefault("cycle", t) if int(dut.o_irq.value) else None)
-    await env.write_ok(Reg.IRQ_ENABLE, 0xFF)
     await wait_or_fail(env, lambda: "cycle" in failed, 20 * TICK_CYCLES, "the connection did not fail")
 
     sent = frames(env, p0, ("new",))
@@ -123,8 +122,15 @@ async def zero_timeout_taken_as_one(dut):
     await ClockCycles(dut.i_clk, 20)
     state = await env.read_state(0)
     assert state["state"] == State.FAILED, f"STATE after the last expiry {state}"
+
+    # The connection opens again and works
+    env.peer.engine_filter = None
+    env.peer.ack_delay = (0, 10)
+    await reopen_after_close(env, 0)
+    env.send_message(0, env.random_payload(40))
+    await env.quiesce()
     await env.check_registers()
-    env.finish(streams=False)
+    env.finish()
 
 
 # OPEN AND DRAIN REPEATED
