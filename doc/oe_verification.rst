@@ -727,7 +727,7 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets with ``--coverage``, 256 test runs and
+     - dv/oe/run.py on all five sets with ``--coverage``, 258 test runs and
        the model self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
      - dv/oe_unit/run.py with ``--coverage``, 88 runs (txbuf 3, txframe 24,
@@ -873,7 +873,9 @@ We ran ``make test-oe-unit test-oe`` with TEST_JOBS=2 and then
 test_closure was written after that run, and its runs on small and default
 were added with ``dv/oe/run.py --coverage --only test_closure`` on the same
 builds and RTL. The figures below include them. 157 data files were merged
-before test_closure and 159 after it. The designers are changing several
+before test_closure and 159 after it. ``make coverage`` on the same folders
+then gave these figures, the gate's unchanged at 1209 of 1209 lines and 457
+of 457 arms, and failed only on the engine's cover points. The designers are changing several
 engine files, so the figures must be measured again after integration.
 
 .. list-table::
@@ -935,7 +937,9 @@ prg_oe_top.sv has no coverage point left after its two excluded lines. Before
 test_closure the total was 2317 of 2320 lines and 775 of 782 arms. The closure
 tests took the zero-timeout arm of prg_oe_conn.sv, the stalled write and read
 responses of prg_oe_csr.sv and the close in the cycle of a message's last beat
-in prg_oe_txin.sv. As for the gate, line coverage says little on its own,
+in prg_oe_txin.sv. They also brought cover_open_meets_first_beat,
+cover_expiry_meets_ack, cover_command_meets_tick, cover_drain_end and
+cover_retry_failure to their minimum. As for the gate, line coverage says little on its own,
 since most of a pipeline runs in every cycle.
 
 Three arms are not taken, and none is excluded:
@@ -975,7 +979,7 @@ needs 10 hits over the merged runs.
      - Hits
    * - cover_grant_meets_ack
      - a grant of c in the cycle in which an ACK of c is applied
-     - 490
+     - 492
    * - cover_grant_meets_accepted_segment
      - a grant of c in the cycle in which a segment of c is accepted
      - 205
@@ -987,7 +991,7 @@ needs 10 hits over the merged runs.
      - 208
    * - cover_frame_end_meets_ack
      - a frame end of c in the cycle in which an ACK of c is applied
-     - 625
+     - 633
    * - cover_frame_end_meets_pending_set
      - a good frame end of c that carried rcv_nxt, and the pending ACK still
        set after it
@@ -1003,13 +1007,13 @@ needs 10 hits over the merged runs.
      - 23
    * - cover_expiry_meets_ack
      - c's timer expires in the cycle in which an ACK of c is applied
-     - 9 (below)
+     - 11
    * - cover_third_duplicate_in_go_back
      - the duplicate ACK count of c reaches three during a go-back
      - 96
    * - cover_ack_passes_resend
      - an ACK of c passes the whole message waiting to be resent
-     - 66
+     - 70
    * - cover_cancel_meets_ack
      - a cancel of a message of c in the cycle in which an ACK of c is applied
      - 48
@@ -1039,7 +1043,7 @@ needs 10 hits over the merged runs.
      - 40
    * - cover_fast_retransmission, cover_timeout, cover_window_probe
      - a fast retransmission, an expiry with data outstanding, a probe grant
-     - 373, 445, 115
+     - 373, 459, 115
    * - cover_recovery_across_wrap
      - a go-back whose recover point lies across 2^32 from snd_una
      - 6,319
@@ -1050,12 +1054,12 @@ needs 10 hits over the merged runs.
      - 107, 27, 14, 11
    * - cover_reopen
      - OPEN of a connection opened before
-     - 99
+     - 109
    * - cover_reset_with_frame_on_wire
      - reset asserted while a frame was on the MAC stream
      - 52
 
-So ``make coverage`` fails on the engine's cover points for now. The three
+So ``make coverage`` fails on the engine's cover points for now. The two
 points below their minimum are:
 
 - cover_command_meets_segment. test_closure.abort_meets_segment sweeps it but
@@ -1063,9 +1067,6 @@ points below their minimum are:
 - cover_close_meets_message. test_closure.abort_at_each_message_beat reaches
   it once per set and then stops at an RTL assertion, and test_lifecycle
   reaches it once on each of its sets.
-- cover_expiry_meets_ack, which test_corners, test_recovery and test_impair
-  reach by chance, nine times in all. No test places an ACK on an expiry
-  tick on purpose at the top level.
 
 Closure tests
 ~~~~~~~~~~~~~
@@ -1094,6 +1095,12 @@ response, frame and counter, and each asserts the following on top.
    * - drain_of_idle_connection
      - DRAIN of a connection with nothing queued, three times
      - closed within a tick, STATE closed, reopened
+   * - expiry_meets_partial_ack
+     - an ACK of the first of two messages placed from ten cycles before to
+       four after the expiry tick
+     - the timer still running when the ACK wins, expiries in one run of
+       offsets ending at the last, the boundary within the five cycles
+       allowed
    * - abort_meets_tick
      - ABORT answered 1 to 5 cycles around c's tick with a message
        outstanding, five rounds
@@ -1141,14 +1148,14 @@ figures are rough.
      - 1,948 s (+441 s, +29%)
 
 The largest part of the top-level increase is the build of the large and
-wide sets (440 and 512 s against 180 and 155 s). test_closure adds under 10 s
-of simulation per set. The plain unit figure is the whole run less the
+wide sets (440 and 512 s against 180 and 155 s). test_closure, timed alone on
+its existing builds, took 9 s for both of its sets. The plain unit figure is the whole run less the
 top-level runner's own time. We did not time TEST_JOBS=4, which CI uses.
 
 What is not covered yet
 -----------------------
 
-- Coverage. Three branch arms are not taken, and three cover points are
+- Coverage. Three branch arms are not taken, and two cover points are
   below their minimum, so ``make coverage`` fails on the engine's cover
   points (see Coverage). The figures are from this tree before integration.
 - Formal. No property of the engine is proved.

@@ -14,16 +14,19 @@ from model.registers import (
     counter_address,
 )
 from tb.env import Env, budget_ns
-from test_meets import HELD, receive_at
+from model.packets import beats
+from test_meets import HELD, peer_ack, receive_at, send_messages_at
 from test_recovery import (
     START_SLACK,
     counters,
+    end_of,
     expiry_window,
     frames,
     open_connection,
     reopen_after_close,
     send_back_to_back,
     start_engine,
+    tick_after,
     wait_or_fail,
 )
 
@@ -184,6 +187,61 @@ async def drain_of_idle_connection(dut):
         assert state["state"] == State.CLOSED, f"round {round_index}: STATE {state} after the drain"
         await reopen_after_close(env, 0)
     await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+# AN EXPIRY AND AN ACK THAT LEAVES DATA OUTSTANDING
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def expiry_meets_partial_ack(dut):
+    """An ACK of the first of two messages placed from ten cycles before to four after the expiry tick: when it
+    wins, the timer restarts with nothing resent; when it loses, one expiry resends from snd_una."""
+    timeout = 2
+    env = Env(dut, seed=709)
+    await start_engine(env, timeout)
+    p0 = await open_connection(env, 0)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (HELD, HELD)
+    outcomes = {}
+    for offset in range(-10, 5):
+        first = tick_after(env, 0, env.cycle + 20) + 60
+        payloads = [env.random_payload(64), env.random_payload(48)]
+        before = await counters(env, Counter.TIMEOUTS, Counter.TX_RETRANSMIT_FRAMES)
+        await send_messages_at(env, [(env.message_frame(0, payloads[0]), first),
+                                     (env.message_frame(0, payloads[1]), first + 4)])
+        await wait_or_fail(env, lambda: payloads[1] in p0.wire.values(), 100, "messages not sent")
+        end = frames(env, p0, ("new",))[-2][1]
+        expiry = tick_after(env, 0, end, timeout)
+        ack = peer_ack(peer, p0, end_of(p0, payloads[0]), p0.window)
+        p0.ack_due = None
+        last = await receive_at(env, ack, expiry + offset - beats(len(ack)) + 1)
+        assert last == expiry + offset
+        await ClockCycles(dut.i_clk, 60)
+        after = await counters(env, Counter.TIMEOUTS, Counter.TX_RETRANSMIT_FRAMES)
+        _, running = await env.read_timer(0)
+        expired = after[Counter.TIMEOUTS] - before[Counter.TIMEOUTS]
+        resent = after[Counter.TX_RETRANSMIT_FRAMES] - before[Counter.TX_RETRANSMIT_FRAMES]
+        outcomes[offset] = (expired, resent)
+        assert expired in (0, 1) and resent <= 2 * expired, f"offset {offset}: {expired} expiries, {resent} resends"
+        # A lost race resends the second message, which the peer already holds and answers with an ACK of all
+        if not expired:
+            assert running, f"offset {offset}: the ACK won but the timer stopped with the second message outstanding"
+
+        # The peer then takes everything
+        await receive_at(env, peer_ack(peer, p0, end_of(p0, payloads[1]), p0.window), env.cycle + 10)
+        p0.ack_due = None
+        await env.quiesce()
+
+    # Same boundary rule as for an ACK that covers everything
+    env.log.info(f"closure expiry meets partial ACK: (expiries, resends) by ACK offset {outcomes}")
+    expired = [offset for offset, (count, _) in outcomes.items() if count]
+    assert expired, "no ACK came after the expiry"
+    boundary = min(expired)
+    assert expired == list(range(boundary, 5)), f"expiries at offsets {expired} are not one run up to the last"
+    assert -4 <= boundary <= 0, f"ACKs up to offset {boundary - 1} won over the expiry, outside the five cycles allowed"
     await env.check_registers()
     env.finish()
 

@@ -316,7 +316,7 @@ connections, 4,096 bytes) unless the row says otherwise.
   shorter tests. The engine's tests now run on coverage builds, which made
   its part of `make test` 29% longer at two jobs (1,948 s against 1,507 s),
   so the next run will be longer still.
-- Three of the engine's cover points are below their minimum, so `make
+- Two of the engine's cover points are below their minimum, so `make
   coverage` fails on them (see the Order-entry TCP engine test plan,
   Coverage). The engine has no formal proofs yet, and it has not been placed
   or routed. Its synthesis figures have no wires, and hold is not repaired at
