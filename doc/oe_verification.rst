@@ -1117,9 +1117,10 @@ The last two fail and are listed in dv/known_issues.txt. With an ABORT that
 closes connection 0 in the cycle after a message's first beat, a non-host
 frame of the closed connection is granted two cycles later and the assertion
 grant_only_when_live in prg_oe_conn stops the simulation. abort_meets_segment,
-run alone, shows the same assertion after a segment that ends three cycles
-before the close, and before that a pure ACK frame whose last beat is first
-offered in the close cycle ending without the abort mark. Because the first
+run alone on small, shows the same assertion after a 1-byte segment whose last
+beat comes four cycles before the close, and before that a pure ACK frame
+whose last beat is first offered in the close cycle ending without the abort
+mark. Because the first
 of the two stops the simulator, abort_meets_segment does not start in the
 module's run and shows as a known failure with no simulated time.
 
