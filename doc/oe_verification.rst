@@ -1153,6 +1153,11 @@ wide sets (440 and 512 s against 180 and 155 s). test_closure, timed alone on
 its existing builds, took 9 s for both of its sets. The plain unit figure is the whole run less the
 top-level runner's own time. We did not time TEST_JOBS=4, which CI uses.
 
+A second ``make test-oe`` on the final tree, test_closure included and the
+coverage builds already in place, took 622 s and ended with 255 passed, 0
+failed and 4 known issues (the two known tests on small and default). The
+coverage figures above did not change.
+
 What is not covered yet
 -----------------------
 
