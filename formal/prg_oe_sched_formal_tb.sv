@@ -18,6 +18,7 @@ module prg_oe_sched_formal_tb
   retx_head_t                        retx_head        [CONNECTIONS];
   verdict_state_e                    verdict_state    [   VERDICTS];
   conn_view_t                        conn_view        [CONNECTIONS];
+  logic           [ CONNECTIONS-1:0] resend_owed;
   logic           [ CONNECTIONS-1:0] close;
   logic                              end_valid;
   msg_end_t                          msg_end;
@@ -41,6 +42,7 @@ module prg_oe_sched_formal_tb
       .i_retx_head       (retx_head),
       .i_verdict_state   (verdict_state),
       .i_conn_view       (conn_view),
+      .i_resend_owed     (resend_owed),
       .i_close           (close),
       .i_end_valid       (end_valid),
       .i_end             (msg_end),
@@ -128,6 +130,8 @@ module prg_oe_sched_formal_tb
         end
         conn_view[conn].pending_ack = $urandom_range(7) == 0;
         conn_view[conn].probe = $urandom_range(63) == 0;
+        conn_view[conn].ack_owed = $urandom_range(15) == 0;
+        resend_owed[conn] = !steady && $urandom_range(7) == 0;
         head[conn].valid = $urandom_range(3) != 0;
         head[conn].due = $urandom_range(7) != 0;
         head[conn].complete = $urandom_range(3) != 0;
