@@ -442,6 +442,7 @@ class EngineModel:
         self.host_tx = deque()
         self.app_expected = deque()
         self.host_expected = deque()
+        self.host_early = deque()  # cut host frames that left before their input frame ended
         self.app_fifo = []
         self.host_fifo = []
         self.ready_counts = {"app": [], "host": []}  # ready cycles so far, one entry per cycle
@@ -1329,7 +1330,7 @@ class EngineModel:
         """A frame granted before its connection closed: sent whole, with the abort mark once the close is seen."""
         if not conn.old_frames or self.grant_low > conn.close_high:
             return False
-        if conn.live and self._new_generation_fits(conn, segment):
+        if conn.live and self._new_generation_fits(conn, segment, abort):
             return False
         conn.old_frames -= 1
         what = f"frame in cycle {first_cycle} of connection {conn.index} granted before its close"
@@ -1357,8 +1358,11 @@ class EngineModel:
         self.notify("tx_old", (conn.index, segment, bool(abort), first_cycle))
         return True
 
-    def _new_generation_fits(self, conn, segment):
+    def _new_generation_fits(self, conn, segment, abort):
         if segment.payload_length == 0:
+            # A header-only frame ends with the abort mark only when a close meets it.
+            if abort:
+                return False
             probe = conn.probe_requests and segment.seq == (conn.snd_una - 1) & MASK32
             return segment.seq == conn.snd_gnt or bool(probe)
         if self._sent_message(conn, segment) is not None:
@@ -2207,8 +2211,17 @@ class EngineModel:
             return
         stored = StoredSegment(first_cycle, last_cycle, words(len(data)), words(len(data)), True)
         self.host_fifo.append(stored)
-        self.host_expected.append(ExpectedPacket(None, data, last_cycle, stored, optional=optional, mark=mark))
+        packet = ExpectedPacket(None, data, last_cycle, stored, optional=optional, mark=mark)
         self.notify("rx_host", data)
+        if self.host_early:
+            first, end, early, early_mark = self.host_early.popleft()
+            stored.start_cycle, stored.done_cycle = first, end
+            self.count(Counter.RX_HOST_FRAMES)
+            if early != packet.data or early_mark != mark:
+                self.error(f"host frame of {len(early)} bytes that ended in cycle {end} differs from the cut frame expected")
+            self.notify("host_rx", packet)
+            return
+        self.host_expected.append(packet)
 
     # RECEIVE OUTPUTS
 
@@ -2253,6 +2266,10 @@ class EngineModel:
         while self.host_expected and self.host_expected[0].optional and self.host_expected[0].data != data:
             skipped = self.host_expected.popleft()
             skipped.stored.done_cycle = end_cycle
+        if not self.host_expected and len(data) == OVERSIZE_BEATS * BEAT_BYTES and mark == HOST_RX_CUT:
+            # A cut frame leaves the host stream before the rest of its input frame has arrived.
+            self.host_early.append((first_cycle, end_cycle, data, mark))
+            return
         if not self.host_expected:
             self.error(f"host frame of {len(data)} bytes with none expected")
             return
@@ -2297,6 +2314,8 @@ class EngineModel:
             waits.append(f"{len(self.host_expected)} host receive frames")
         if self.host_tx:
             waits.append(f"{len(self.host_tx)} host transmit frames")
+        if self.host_early:
+            waits.append(f"the input frames of {len(self.host_early)} cut host frames already out")
         return waits
 
     def window_blocked(self, conn):

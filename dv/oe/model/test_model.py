@@ -873,6 +873,23 @@ class ModelTest(unittest.TestCase):
         m.host_rx_frame(bench.cycle, bench.cycle + 4, arp, 2)
         self.assertErrors(bench, "ends with tuser 0x2, expected 0x0")
 
+    def test_cut_host_frame_may_leave_before_its_input_ends(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(46)
+        long = arp + bytes(125 * 16 - len(arp))
+        m.begin_cycle(bench.cycle)
+        m.host_rx_frame(bench.cycle - 100, bench.cycle, long[: 95 * 16], 2)
+        self.assertEqual(len(m.outstanding()), 1)
+        bench.receive(long, fcs_bad=True)
+        self.assertEqual(m.counters[Counter.RX_HOST_FRAMES], 1)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+        m.begin_cycle(bench.cycle)
+        m.host_rx_frame(bench.cycle - 100, bench.cycle, long[: 95 * 16], 0)
+        self.assertErrors(bench, "with none expected")
+
     def test_finish_requires_an_end_for_every_message(self):
         bench = Bench()
         m = bench.model
