@@ -53,6 +53,8 @@ PLAN = [
     ("test_lifecycle", ("small", "default", "wide"), 900, None),
     ("test_rxerrors", ("small", "default"), 900, None),
     ("test_corners", ALL, 900, None),
+    ("test_owed", ("small", "default", "wide"), 600, None),
+    ("test_host", ("small", "default"), 600, None),
 ]
 
 SEED = 20261221

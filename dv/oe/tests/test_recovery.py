@@ -7,6 +7,8 @@ from tb.env import Env, budget_ns
 from test_meets import HELD, advertise, peer_ack, receive_at, send_messages_at
 
 BUDGET_CYCLES = 200000
+HOST_BEATS = 95  # longest host frame
+MESSAGE_BEATS = 20  # longest message frame
 START_SLACK = 24  # cycles from a timer's expiry tick to the first beat of the frame it starts, on an idle MAC
 TICK_SLACK = 8  # spread allowed between two expiries measured by the frames they start
 
@@ -504,3 +506,86 @@ async def resend_only_passed_messages(dut):
     )
     await env.check_registers()
     env.finish()
+
+
+# NEW MESSAGES DURING A GO-BACK
+
+
+async def go_back_then_new_message(dut, seed, partly_acknowledged):
+    """Four messages sent and unacknowledged, then an expiry. A new message queued at the first resend must start
+    within the scheduling bound of the last resend before it, with no ACK that advances snd_una and no expiry
+    after the first. With partly_acknowledged, the peer holds the first three, and an ACK of them arrives while
+    the first resend is on the wire, so the third at least is skipped."""
+    env = Env(dut, seed=seed)
+    bound = HOST_BEATS + (MESSAGE_BEATS + HOST_BEATS) * env.connections + 3
+    # The second expiry comes two timeouts after the first, well after the bound.
+    timeout = max(2, -(-(bound + 400) // (2 * TICK_CYCLES)))
+    await start_engine(env, timeout)
+    p0 = await open_connection(env, 0)
+    env.start_peer()
+    peer = env.peer
+    peer.ack_delay = (HELD, HELD)
+    model = env.model
+    conn = model.conns[0]
+    sent = [env.random_payload(n) for n in (256, 256, 64, 100)]
+    lost = sent[3:] if partly_acknowledged else sent
+    peer.engine_filter = lambda c, kind, seq, payload: kind == "new" and payload in lost
+    events = []
+    env.subscribers.append(lambda kind, item, cycle: events.append((cycle, kind)) if kind in ("acked", "expiry") else None)
+    await send_back_to_back(env, 0, sent)
+    await wait_or_fail(env, lambda: len(frames(env, p0, ("new",))) == 4, 400, "the four messages were not sent")
+    await ClockCycles(dut.i_clk, 8)
+    expiry = conn.timer.expire_low
+
+    # At the first beat after the expiry the go-back is on the wire; the ACK and the new message follow at once.
+    state = {}
+
+    def first_resend(t):
+        if "start" not in state and t > expiry and env.monitor.mac_tx.first == t:
+            state["start"] = t
+            if partly_acknowledged:
+                env.receive(peer.ack_segment(p0))
+
+    env.cycle_hooks.append(first_resend)
+    await wait_or_fail(env, lambda: "start" in state, timeout * TICK_CYCLES + 200, "no frame after the expiry")
+    fresh = env.random_payload(32)
+    env.send_message(0, fresh)
+    await wait_or_fail(env, lambda: fresh in p0.wire.values(), bound + 400, "the new message was not sent")
+    env.cycle_hooks.remove(first_resend)
+
+    found = frames(env, p0, ("new", "resend"), since=state["start"])
+    sequence = [(kind, seq) for _, _, kind, seq, _ in found]
+    resent = [x for x in sent if ("resend", seq_of(p0, x)) in sequence]
+    skipped = [k for k, x in enumerate(sent) if x not in resent]
+    expected = [("resend", seq_of(p0, x)) for x in resent] + [("new", seq_of(p0, fresh))]
+    assert sequence == expected, f"frames from the go-back on {sequence}, expected {expected}"
+    if partly_acknowledged:
+        assert 2 in skipped and 3 not in skipped, f"messages {skipped} skipped, expected the third at least"
+    else:
+        assert not skipped, f"messages {skipped} were not resent"
+    last_resend, new = found[-2], found[-1]
+    wait = new[0] - last_resend[0]
+    late = [(cycle, kind) for cycle, kind in events if last_resend[0] <= cycle <= new[0]]
+    record(env, f"new message after the go-back: {wait} cycles after the last resend's first beat (bound {bound}), "
+                f"skipped {skipped}")
+    assert wait <= bound, f"the new message started {wait} cycles after the last resend, bound {bound}"
+    assert not late, f"an advancing ACK or an expiry came before the new message: {late}"
+    assert await env.read_counter(Counter.TIMEOUTS) == 1
+
+    peer.ack_delay = (0, 10)
+    p0.ack_due = env.cycle + 1
+    await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def new_message_after_go_back(dut):
+    """A message queued during a go-back follows the resends within the scheduling bound, with no ACK."""
+    await go_back_then_new_message(dut, 141, partly_acknowledged=False)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def new_message_after_partly_acknowledged_go_back(dut):
+    """As above, with an ACK during the go-back that covers messages not yet resent."""
+    await go_back_then_new_message(dut, 142, partly_acknowledged=True)
