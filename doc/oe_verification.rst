@@ -37,9 +37,21 @@ tests:
   carry a message that ended good and is not yet covered, keep message order
   within a go-back, and come ahead of every new message granted after the
   request. Each probe must answer an expiry with a probe wanted.
+- A connection owes an ACK from the end of an aborted frame of it while its
+  pending ACK is set, up to the next good end of any frame of it or its close.
+  A new message or probe of that connection granted surely after the aborted
+  frame's end, while the ACK is owed, is an error. STATE bit 14 follows the
+  owed ACK, and it is left out of the compare when a segment met the aborted
+  frame's end within ``RX_LAG``.
 - Each received frame is classified, RST, SYN and FIN are applied, and each
   app packet and host frame is compared byte for byte with the model's
-  expected one.
+  expected one. The last beat of a host frame must carry
+  ``o_host_rx_tuser`` bit 0 for the FCS mark, or bit 1 alone for a frame cut
+  after 95 beats, and the monitor reports the port nonzero on any other beat.
+  A cut frame may leave the host stream before its input frame has ended, so
+  it is matched when that frame's last beat arrives. A design without the port
+  fails every test at its start.
+- Each host transmit frame over 128 beats counts in TX_HOST_DISCARDS.
 - Each register write response and read value matches the model, and so do
   the counters, IRQ_STATUS, STATE, TIMER and RECOVER read at quiet points.
 - At the end of a test each accepted message has exactly one end
@@ -58,10 +70,11 @@ and settles the state at the next event that decides it. It reports a
 testbench error if a frame's room is not decided by its bounds, so the
 stimulus keeps room decidable.
 
-The model has 79 self-tests of cases worked by hand from the specification
+The model has 101 self-tests of cases worked by hand from the specification
 (dv/oe/model/test_model.py), among them the timer, go-back, fast
-retransmission, probes, RST, SYN and FIN, receive errors and the lifecycle.
-dv/oe/run.py runs them before the simulations.
+retransmission, probes, RST, SYN and FIN, receive errors, the lifecycle, the
+owed ACK and the host receive marks. dv/oe/run.py runs them before the
+simulations.
 
 Peer
 ~~~~
@@ -366,6 +379,17 @@ Retransmission and impairments
      - a go-back over ordinary, passed, cancelled and waiting speculative
        messages
      - only the ordinary and passed ones are resent
+   * - test_recovery.new_message_after_go_back
+     - four messages lost, the peer's ACKs held, a new message queued at the
+       first resend
+     - the four resends in order, then the new message within the scheduling
+       bound of the last resend's first beat, with no advancing ACK and no
+       second expiry before it
+   * - test_recovery.new_message_after_partly_acknowledged_go_back
+     - as above, the peer holding the first three, whose ACK arrives while the
+       first resend is on the wire
+     - the third message at least skipped, the fourth resent, then the new
+       message within the bound, with no further ACK or expiry
    * - test_impair (nine tests with one impairment each)
      - 300 to 600 messages on four connections, 40% speculative, random
        backpressure, with one of: engine frames lost, peer segments lost,
@@ -455,6 +479,60 @@ Lifecycle, receive errors and corners
        taken in the first cycle, an ABORT of a connection closed by reset
        refused
 
+Owed ACK and host streams
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In test_owed a driver gives each speculative message of connection 0 a cancel
+at the second beat of its frame, so every such frame is granted before its
+verdict and ends with the abort mark. The tests take a segment as owed when
+its last beat came at least 5 cycles before the aborted frame's end, which is
+the specification's bound for a segment's effect to reach the scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - test_owed.cancelled_frames_with_peer_data
+     - 160 speculative messages of 16 to 256 bytes, the next one arriving
+       while the previous frame is on the wire, and peer data segments whose
+       last beats fall from 14 cycles before to 4 after each aborted frame's
+       end
+     - 160 cancelled and aborted, no late verdict, each aborted frame that owed
+       an ACK followed by a good frame carrying it, at least 20 such frames and
+       10 segments within a cycle of an aborted frame's end, every segment
+       answered within the E2 bound
+   * - test_owed.cancelled_frames_beside_other_traffic
+     - as above, with connections 1 to 3 sending ordinary messages and MAC
+       stalls of up to 14 cycles after the aborted frames
+     - as above
+   * - test_owed.owed_ack_in_state_and_after_close
+     - a segment during a cancelled 256-byte frame, the MAC stalled after it,
+       then ABORT and OPEN with the same setup before the stall ends
+     - STATE bits 8 and 14 set while the ACK is owed and clear after the ABORT
+       and the OPEN, a held pure ACK ends with the abort mark, the new
+       generation sends its message and no pure ACK
+   * - test_owed.retransmission_ahead_of_owed_ack
+     - a lost message, and a 256-byte speculative frame granted before the
+       expiry and cancelled after it, with a segment and a new message arriving
+       during the frame
+     - the retransmission comes first and carries the acknowledgement, then the
+       new message, and no pure ACK follows
+   * - test_host.receive_marks
+     - host frames of 60 to 2,000 bytes with and without the FCS mark, 16
+       bursts of three short frames back to back with the host stream stalled,
+       and cut frames followed at once by a short frame
+     - at least 15 frames with each mark and 8 cut, no host room drop,
+       RX_OVERSIZE equal to the frames sent over 95 beats
+   * - test_host.transmit_discards
+     - 13 host frames of 17 to 3,000 bytes, 7 of them over 128 beats, with
+       messages between, sent three times: back to back, with host gaps, and
+       with MAC stalls
+     - TX_HOST_DISCARDS equal to the frames over 128 beats, every other host
+       frame sent
+
 Review findings and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -491,6 +569,12 @@ findings), and test_targets one per target (see Targets).
    * - test_rxerrors
      - small, default
      - 900 s
+   * - test_owed
+     - small, default, wide
+     - 600 s
+   * - test_host
+     - small, default
+     - 600 s
 
 Corner cases
 ------------
@@ -560,6 +644,17 @@ Each corner case of this plan is covered by the tests below.
        test_rxerrors.fin_rows
    * - a gap inside a message, before its last beat included
      - test_drops.message_drops
+   * - a segment that ends as an aborted frame ends, and an owed ACK against
+       a retransmission and against a close
+     - test_owed.cancelled_frames_with_peer_data,
+       test_owed.retransmission_ahead_of_owed_ack,
+       test_owed.owed_ack_in_state_and_after_close
+   * - a new message during a go-back, also when an ACK covers part of it
+     - test_recovery.new_message_after_go_back,
+       test_recovery.new_message_after_partly_acknowledged_go_back
+   * - host receive frames with the FCS mark and cut after 95 beats, host
+       transmit frames over 128 beats
+     - test_host.receive_marks, test_host.transmit_discards
    * - reset in mid-traffic, during recovery and closes, and every port in
        the first cycle after it
      - test_reset.reset_in_mid_traffic,
@@ -724,7 +819,7 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets, 242 test runs and the model
+     - dv/oe/run.py on all five sets, 264 test runs and the model
        self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
      - dv/oe_unit/run.py, 88 runs (txbuf 3, txframe 24, rxpath 14,
