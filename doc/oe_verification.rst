@@ -35,8 +35,9 @@ tests:
 - The model keeps each connection's timer by its ticks. Each retransmission
   must answer an expiry or a third duplicate ACK that came before its grant,
   carry a message that ended good and is not yet covered, keep message order
-  within a go-back, and come ahead of every new message granted after the
-  request. Each probe must answer an expiry with a probe wanted.
+  within a go-back, and come ahead of every new message, pure ACK and probe
+  granted after the request. Each probe must answer an expiry with a probe
+  wanted.
 - A connection owes an ACK from the end of an aborted frame of it while its
   pending ACK is set, up to the next good end of any frame of it or its close.
   A new message or probe of that connection granted surely after the aborted
@@ -70,7 +71,7 @@ and settles the state at the next event that decides it. It reports a
 testbench error if a frame's room is not decided by its bounds, so the
 stimulus keeps room decidable.
 
-The model has 101 self-tests of cases worked by hand from the specification
+The model has 102 self-tests of cases worked by hand from the specification
 (dv/oe/model/test_model.py), among them the timer, go-back, fast
 retransmission, probes, RST, SYN and FIN, receive errors, the lifecycle, the
 owed ACK and the host receive marks. dv/oe/run.py runs them before the

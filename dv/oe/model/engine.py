@@ -1436,6 +1436,7 @@ class EngineModel:
             self.error(f"{what} on connection {conn.index} carries seq {segment.seq:#010x}, snd_gnt {conn.snd_gnt:#010x}")
         self._check_header(conn, data, segment, conn.snd_gnt, b"", abort, what)
         self._check_ack(conn, segment, low, first_cycle, what)
+        self._check_resends_first(conn, what)
         conn.last_grant_low = max(conn.last_grant_low, low)
         if not abort:
             self._clear_pending(conn, end_cycle, segment.ack)
@@ -1455,6 +1456,7 @@ class EngineModel:
         conn.probe_requests = max(0, conn.probe_requests - 1)
         conn.probe_optional = 0
         self._check_owed_first(conn, what)
+        self._check_resends_first(conn, what)
         self._check_header(conn, data, segment, (conn.snd_una - 1) & MASK32, b"", abort, what)
         self._check_ack(conn, segment, max(conn.last_grant_low, conn.probe_cycle), first_cycle, what)
         if not abort:

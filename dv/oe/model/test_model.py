@@ -998,6 +998,16 @@ class ModelTest(unittest.TestCase):
         bench.engine_frame(0, b"n" * 16, 600)
         self.assertErrors(bench, "waits for its go-back")
 
+    def test_pure_ack_waits_for_the_go_back(self):
+        # The expiry in cycle 513 asks for A again, and a segment then sets the pending ACK. A pure ACK granted
+        # after cycle 517 came ahead of the resend.
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(540)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"xyz"))
+        bench.engine_frame(0, b"", 600)
+        self.assertErrors(bench, "waits for its go-back")
+
     def test_frame_end_just_before_the_expiry_may_miss_the_go_back(self):
         # B's frame ends in cycle 510 and the expiry is in cycle 513, so B may be applied after the expiry: its
         # resend is allowed but not owed, and the recover point is one of two values.
