@@ -124,6 +124,28 @@ class FrameLog:
         return result
 
 
+def check_aborts_before_answers(log, c):
+    """At most one aborted frame of c ends from RX_VISIBLE cycles after a segment's last beat to the good frame that
+    carries its acknowledgement; returns the largest count."""
+    own = log.of(c)
+    largest = 0
+    for last, conn, rcv_nxt in log.segments:
+        if conn != c:
+            continue
+        aborted = 0
+        for end, kind, _, abort, ack in own:
+            if end <= last:
+                continue
+            if not abort and seq_diff(ack, rcv_nxt) >= 0:
+                break
+            aborted += abort and end >= last + RX_VISIBLE
+        largest = max(largest, aborted)
+        assert aborted <= 1, (
+            f"connection {c}: {aborted} aborted frames between the segment ending in cycle {last} and its acknowledgement"
+        )
+    return largest
+
+
 def check_owed_answers(log, c):
     """Each aborted frame that ended while an ACK was owed is followed by a good frame that carries it."""
     cases = log.owed_after_aborts(c)
@@ -138,7 +160,7 @@ def check_owed_answers(log, c):
 
 
 async def read_owed(env, c):
-    """STATE bits 8 and 14 of c, and the same bits of the model's STATE word when it is sure of them."""
+    """STATE bits 8 and 14 of c as read, and as the model holds them."""
     value, _ = await env.read(conn_address(c, ConnReg.STATE))
     conn = env.model.conns[c]
     return value & OWED_BITS, conn.state_word() & OWED_BITS
@@ -205,6 +227,7 @@ async def cancelled_frames(dut, seed, others):
     await env.quiesce()
 
     cases = check_owed_answers(log, 0)
+    check_aborts_before_answers(log, 0)
     same_cycle = [p for p in placed if -1 <= p[1] <= 1]
     own = log.of(0)
     after_abort = [b for a, b in zip(own, own[1:]) if a[3] and b[1] == "ack"]
