@@ -272,6 +272,10 @@ arbitrated at most every third cycle.
 A pure ACK further waits until no frame of its connection is between grant
 and frame end (``flight_r``). Each such frame carries an acknowledgement,
 and a second ACK of the same number would count at the peer as a duplicate.
+An owed ACK is such a pure ACK, requested ahead of new messages and probes.
+It is granted once ``flight_r`` is zero, and the view shows it cleared in the
+same cycle as ``flight_r`` drops after its good end, so it is never granted
+twice for one debt.
 
 A head whose frame was aborted for a late verdict is offered again only after
 a pass (``retry_held``), because a second speculative frame would most likely
@@ -288,11 +292,16 @@ A live connection presents one frame kind at a time, in this order:
 
 - a retransmission, when the send buffer shows a retransmission head of the
   live generation and no frame is unresolved;
+- an owed ACK, as a pure ACK frame, when the connection table shows the ACK
+  owed and no frame of the connection is in flight;
 - a new message, when it is not held, its head is valid, current and due,
   not cancelled or dropped, and the window room holds it;
 - a window probe, when the connection table requests one;
 - a pure ACK, when the pending ACK is set and no frame of the connection is
   in flight.
+
+While the send buffer flags resends owed for the connection, only a
+retransmission is presented.
 
 The window room is snd_una + snd_wnd - snd_gnt, registered from the view, so
 the check in the arbitration cycle is one small compare. The arbiter sees a
@@ -460,6 +469,8 @@ turns.
      - the message is presented as the retransmission head until its grant
        event takes it or snd_una covers it, and the cursor then moves on
 
+A walk in any state stops when snd_una reaches the limit.
+
 The descriptor holds no sequence number, so the walk carries the number of
 the message at its cursor and adds the length of every message it passes.
 Every message below the limit has ended good, so its descriptor is written
@@ -486,14 +497,32 @@ Scheduling
 A retransmission goes ahead of every other frame of its connection. The
 retransmission head is refreshed through the descriptor RAM after a take, so
 prg_oe_sched ignores it in the grant-event cycle and the two after it. The
-send buffer shows no head between the messages of a walk and for a few
-cycles after its start, so the scheduler also holds the connection's other
-frames while the view says resends are still owed:
+walk shows no head between its messages and for a few cycles after its
+start, so the head alone cannot tell whether resends are still owed.
 
-- from a go-back start, seen as a higher retry count, until the last resend
-  granted reaches the recover point or the go-back flag clears;
-- from a fast retransmission start, seen as a third duplicate ACK outside a
-  go-back, until its resend is taken or the count is cleared.
+Each walk therefore keeps a flag, ``owed_r``, and ``o_resend_owed`` is the
+OR of the flag and the start input, so the scheduler holds the connection's
+other frames from the cycle the start reaches the send buffer, the same
+cycle in which the view first shows the go-back or the third duplicate ACK.
+The flag clears in the cycle after any of these:
+
+- the walk passes a message whose end is at or past the limit, because a
+  grant event takes it or snd_una covers it;
+- the walk goes idle, because snd_una reaches the limit, or the walk stops at
+  the send pointer, the message in progress, a restored head or a dropped
+  message;
+- the connection opens or closes.
+
+The messages below the limit are contiguous in sequence space, so covering
+them all moves snd_una to the limit. The limit compare and the end compare
+each take one 32-bit subtract from registers, and the flag is a register, so
+nothing is added to the arbitration path. A walk that shows a head always
+has its flag set (``shown_while_owed``).
+
+A fast retransmission's limit is snd_una + 1, so any ACK that advances snd_una
+stops its walk, also one that ends inside the message. A go-back walk sees no
+change from that stop, because every message below the recover point is
+covered once snd_una reaches it.
 
 A retransmission frame carries the sequence number of the message's first
 send, the current rcv_nxt and the payload sum from the descriptor. It is
@@ -543,7 +572,7 @@ are decided in the connection's tick. A drain ends in the first tick in which
 the send buffer reports empty, the pending ACK is clear and no segment of the
 same cycle sets it, so the peer's last bytes are acknowledged first. When two closes meet in one cycle the command
 goes first, then the segment, then the tick. The close clears the pending ACK,
-FIN received, the go-back flag, the probe request and the duplicate count,
+the ACK owed, FIN received, the go-back flag, the probe request and the duplicate count,
 and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
 the reason, and every other unit acts on it:
 
@@ -727,6 +756,9 @@ second cycle reads them again.
      - set by a segment that must be answered and by a challenge ACK,
        cleared by a good frame end that carried the current rcv_nxt (a set
        wins over a clear) and by a close
+   * - ACK owed
+     - set by a frame end with the abort mark while the pending ACK is set
+       after that cycle, cleared by any good frame end, a close or OPEN
    * - FIN received
      - an in-order FIN
    * - duplicate count, go-back flag, recover point
@@ -757,7 +789,7 @@ three discard counters step by the count the send buffer reports in the
 cycle. The 16-bit TIME counter is also the time base of the due times and of
 the timer ticks. The STATE, TIMER and RETRANSMIT_LIMITS words are built from
 the field positions in prg_oe_pkg, with the probe-wanted flag in STATE
-bit 11.
+bit 11 and the ACK owed in bit 14.
 
 Memories
 --------
