@@ -391,6 +391,9 @@ Retransmission and impairments
        first resend is on the wire
      - the third message at least skipped, the fourth resent, then the new
        message within the bound, with no further ACK or expiry
+   * - test_recovery.new_message_after_go_back_with_duplicate_acks
+     - as above, with two copies of the peer's ACK following it
+     - as above, and no fast retransmission
    * - test_impair (nine tests with one impairment each)
      - 300 to 600 messages on four connections, 40% speculative, random
        backpressure, with one of: engine frames lost, peer segments lost,
@@ -506,8 +509,10 @@ the specification's bound for a segment's effect to reach the scheduler.
        10 segments within a cycle of an aborted frame's end, every segment
        answered within the E2 bound
    * - test_owed.cancelled_frames_beside_other_traffic
-     - as above, with connections 1 to 3 sending ordinary messages and MAC
-       stalls of up to 14 cycles after the aborted frames
+     - as above, with connections 1 to 3 sending ordinary messages, host
+       frames waiting to take turns, and MAC stalls of up to 14 cycles after
+       the aborted frames, so that the next message is eligible when the
+       connection is served again
      - as above
    * - test_owed.owed_ack_in_state_and_after_close
      - a segment during a cancelled 256-byte frame, the MAC stalled after it,
@@ -820,7 +825,7 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets, 264 test runs and the model
+     - dv/oe/run.py on all five sets, 267 test runs and the model
        self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
      - dv/oe_unit/run.py, 88 runs (txbuf 3, txframe 24, rxpath 14,

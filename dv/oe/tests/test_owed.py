@@ -171,8 +171,9 @@ async def read_owed(env, c):
 
 async def cancelled_frames(dut, seed, others):
     """Speculative messages of connection 0, each cancelled once its frame is on the wire, with peer data placed
-    around the aborted frames' ends. With others, connections 1 to 3 send ordinary messages beside them and the
-    MAC stalls for a few cycles after some of the aborted frames, so the next grant of connection 0 comes later."""
+    around the aborted frames' ends. With others, connections 1 to 3 send ordinary messages beside them, host
+    frames wait to take turns with connection frames, and the MAC stalls for a few cycles after some of the aborted
+    frames, so the next grant of connection 0 comes later and finds its next message eligible."""
     stall = StallWindow()
     env = Env(dut, seed=seed, mac_ready=stall if others else None)
     rng = random.Random(seed)
@@ -214,6 +215,7 @@ async def cancelled_frames(dut, seed, others):
         if others:
             c = 1 + k % (count - 1)
             env.send_paced(c, env.random_payload(64))
+            env.host_frame(bytes([0xFF] * 6) + env.random_payload(rng.randint(60, 300)))
             if k % 8 == 7 and env.mac_rx_src.idle():
                 for c in range(1, count):
                     env.receive(peer.ack_segment(peer.conns[c]))

@@ -511,11 +511,12 @@ async def resend_only_passed_messages(dut):
 # NEW MESSAGES DURING A GO-BACK
 
 
-async def go_back_then_new_message(dut, seed, partly_acknowledged):
+async def go_back_then_new_message(dut, seed, partly_acknowledged, duplicates=0):
     """Four messages sent and unacknowledged, then an expiry. A new message queued at the first resend must start
     within the scheduling bound of the last resend before it, with no ACK that advances snd_una and no expiry
     after the first. With partly_acknowledged, the peer holds the first three, and an ACK of them arrives while
-    the first resend is on the wire, so the third at least is skipped."""
+    the first resend is on the wire, so the third at least is skipped. Copies of that ACK follow it as duplicate
+    ACKs, which start no fast retransmission during the go-back."""
     env = Env(dut, seed=seed)
     bound = HOST_BEATS + (MESSAGE_BEATS + HOST_BEATS) * env.connections + 3
     # The second expiry comes two timeouts after the first, well after the bound.
@@ -544,7 +545,9 @@ async def go_back_then_new_message(dut, seed, partly_acknowledged):
         if "start" not in state and t > expiry and env.monitor.mac_tx.first == t:
             state["start"] = t
             if partly_acknowledged:
-                env.receive(peer.ack_segment(p0))
+                ack = peer.ack_segment(p0)
+                for _ in range(1 + duplicates):
+                    env.receive(ack)
 
     env.cycle_hooks.append(first_resend)
     await wait_or_fail(env, lambda: "start" in state, timeout * TICK_CYCLES + 200, "no frame after the expiry")
@@ -571,6 +574,7 @@ async def go_back_then_new_message(dut, seed, partly_acknowledged):
     assert wait <= bound, f"the new message started {wait} cycles after the last resend, bound {bound}"
     assert not late, f"an advancing ACK or an expiry came before the new message: {late}"
     assert await env.read_counter(Counter.TIMEOUTS) == 1
+    assert await env.read_counter(Counter.FAST_RETRANSMITS) == 0
 
     peer.ack_delay = (0, 10)
     p0.ack_due = env.cycle + 1
@@ -589,3 +593,9 @@ async def new_message_after_go_back(dut):
 async def new_message_after_partly_acknowledged_go_back(dut):
     """As above, with an ACK during the go-back that covers messages not yet resent."""
     await go_back_then_new_message(dut, 142, partly_acknowledged=True)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def new_message_after_go_back_with_duplicate_acks(dut):
+    """As above, with three copies of that ACK, so the go-back meets duplicate ACKs."""
+    await go_back_then_new_message(dut, 143, partly_acknowledged=True, duplicates=3)
