@@ -392,7 +392,7 @@ Retransmission and impairments
      - the third message at least skipped, the fourth resent, then the new
        message within the bound, with no further ACK or expiry
    * - test_recovery.new_message_after_go_back_with_duplicate_acks
-     - as above, with two copies of the peer's ACK following it
+     - as above, with three copies of the peer's ACK following it
      - as above, and no fast retransmission
    * - test_impair (nine tests with one impairment each)
      - 300 to 600 messages on four connections, 40% speculative, random
