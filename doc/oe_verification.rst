@@ -932,6 +932,51 @@ Over every test that prints its counters, 2,085 frames were aborted for a
 late verdict, 1,105 of their messages were sent again after a pass and 980
 discarded after a cancel.
 
+Owed ACK, host marks and resend order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above predate the owed ACK, the host receive marks and the host
+discard count. With the scheduler's owed ACK and resend-owed flag and the host
+marks and discard count in the RTL, we ran every module on every set of its
+plan with ``--jobs 2``, in several runs of ``--only`` over the same RTL. All
+267 runs passed, with the model self-tests (102 cases) in each run.
+
+On the RTL with the host marks but without the owed ACK, the model's owed
+ACK check failed mixed_traffic and stress of test_traffic on small and
+default, mixed_traffic_window_changes on small, five tests of test_impair on
+each of small and default, and test_owed.cancelled_frames_beside_other_traffic
+on small, each with a message frame granted after an aborted frame that owed
+an ACK. test_owed.owed_ack_in_state_and_after_close failed there on STATE bit
+14. test_owed.cancelled_frames_with_peer_data and the go-back tests of
+test_recovery passed on that RTL too, so they do not tell the two designs
+apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - small
+     - default
+   * - aborted frames that owed an ACK, alone and beside other traffic
+     - 60, 70
+     - 60, 70
+   * - longest answer to a segment in test_owed (bound)
+     - 99 (620)
+     - 99 (1,080)
+   * - new message after the last resend's first beat (bound)
+     - 10 (558)
+     - 10 (1,018)
+   * - host receive frames with the FCS mark, cut, plain
+     - 31, 9, 31
+     - 31, 9, 31
+
+A later RTL that discards host transmit frames over 95 beats fails
+test_host.transmit_discards, test_drops.host_transmit and the three tests of
+test_traffic on small and default, because it no longer sends a 2,048-byte
+host frame. They are listed in dv/known_issues.txt. The other 98 runs of
+test_recovery, test_lifecycle, test_owed, test_protocol, test_corners,
+test_impair, test_review and test_smoke on small and default passed on it.
+
 What is not covered yet
 -----------------------
 
@@ -957,3 +1002,17 @@ What is not covered yet
   where two events may be applied in either order within it, so a slower
   legal path is not flagged.
 - There is no gate-level simulation of the engine.
+- The model takes an ACK as owed only when the segment that set the pending
+  ACK ended ``RX_LAG`` cycles before the aborted frame's end, and leaves STATE
+  bit 14 uncompared otherwise. test_owed checks the owed ACK with the
+  specification's 5 cycles instead, but only for connection 0 of its own
+  stimulus.
+- test_owed places peer segments relative to an aborted frame's end as
+  predicted at its second beat, which holds only while the MAC is ready
+  through the frame. With the MAC stalls of the second test the offsets are
+  approximate.
+- Which messages of a partly acknowledged go-back are skipped depends on when
+  the engine grants the resend after the first, so only the skip of the third
+  message is required.
+- STATE bit 14 is read against the model directly in one test. Elsewhere it is
+  compared only at quiet points, where it is normally clear.
