@@ -518,7 +518,7 @@ the specification's bound for a segment's effect to reach the scheduler.
      - a segment during a cancelled 256-byte frame, the MAC stalled after it,
        then ABORT and OPEN with the same setup before the stall ends
      - STATE bits 8 and 14 set while the ACK is owed and clear after the ABORT
-       and the OPEN, a held pure ACK ends with the abort mark, the new
+       and the OPEN, a held pure ACK, if any, ends with the abort mark, the new
        generation sends its message and no pure ACK
    * - test_owed.retransmission_ahead_of_owed_ack
      - a lost message, and a 256-byte speculative frame granted before the
@@ -533,7 +533,7 @@ the specification's bound for a segment's effect to reach the scheduler.
      - at least 15 frames with each mark and 8 cut, no host room drop,
        RX_OVERSIZE equal to the frames sent over 95 beats
    * - test_host.transmit_discards
-     - 13 host frames of 17 to 3,000 bytes, 7 of them over 128 beats, with
+     - 13 host frames of 17 to 3,000 bytes, 6 of them over 128 beats, with
        messages between, sent three times: back to back, with host gaps, and
        with MAC stalls
      - TX_HOST_DISCARDS equal to the frames over 128 beats, every other host
