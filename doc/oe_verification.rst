@@ -970,12 +970,15 @@ apart.
      - 31, 9, 31
      - 31, 9, 31
 
-A later RTL that discards host transmit frames over 95 beats fails
-test_host.transmit_discards, test_drops.host_transmit and the three tests of
-test_traffic on small and default, because it no longer sends a 2,048-byte
-host frame. They are listed in dv/known_issues.txt. The other 98 runs of
-test_recovery, test_lifecycle, test_owed, test_protocol, test_corners,
-test_impair, test_review and test_smoke on small and default passed on it.
+We ran the whole plan again on a later RTL, which also moves the
+retransmission timers into a unit of their own and discards host transmit
+frames over 95 beats. Of the 267 runs, 241 passed and 26 failed, every failure
+because a host transmit frame of 96 to 128 beats (2,048 bytes in these tests)
+was not sent: test_host.transmit_discards on small and default,
+test_drops.host_transmit and the three tests of test_traffic on all five sets,
+test_reset.reset_in_mid_traffic on small, default and large, and
+test_targets.frames_back_to_back on default. They are listed in
+dv/known_issues.txt.
 
 What is not covered yet
 -----------------------
