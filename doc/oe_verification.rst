@@ -36,11 +36,24 @@ tests:
 - The model keeps each connection's timer by its ticks. Each retransmission
   must answer an expiry or a third duplicate ACK that came before its grant,
   carry a message that ended good and is not yet covered, keep message order
-  within a go-back, and come ahead of every new message granted after the
-  request. Each probe must answer an expiry with a probe wanted.
+  within a go-back, and come ahead of every new message, pure ACK and probe
+  granted after the request. Each probe must answer an expiry with a probe
+  wanted.
+- A connection owes an ACK from the end of an aborted frame of it while its
+  pending ACK is set, up to the next good end of any frame of it or its close.
+  A new message or probe of that connection granted surely after the aborted
+  frame's end, while the ACK is owed, is an error. STATE bit 14 follows the
+  owed ACK, and it is left out of the compare when a segment met the aborted
+  frame's end within ``RX_LAG``.
 - Each received frame is classified, RST, SYN and FIN are applied, and each
   app packet and host frame is compared byte for byte with the model's
-  expected one.
+  expected one. The last beat of a host frame must carry
+  ``o_host_rx_tuser`` bit 0 for the FCS mark, or bit 1 alone for a frame cut
+  after 95 beats, and the monitor reports the port nonzero on any other beat.
+  A cut frame may leave the host stream before its input frame has ended, so
+  it is matched when that frame's last beat arrives. A design without the port
+  fails every test at its start.
+- Each host transmit frame over 128 beats counts in TX_HOST_DISCARDS.
 - Each register write response and read value matches the model, and so do
   the counters, IRQ_STATUS, STATE, TIMER and RECOVER read at quiet points.
 - At the end of a test each accepted message has exactly one end
@@ -59,10 +72,11 @@ and settles the state at the next event that decides it. It reports a
 testbench error if a frame's room is not decided by its bounds, so the
 stimulus keeps room decidable.
 
-The model has 79 self-tests of cases worked by hand from the specification
+The model has 102 self-tests of cases worked by hand from the specification
 (dv/oe/model/test_model.py), among them the timer, go-back, fast
-retransmission, probes, RST, SYN and FIN, receive errors and the lifecycle.
-dv/oe/run.py runs them before the simulations.
+retransmission, probes, RST, SYN and FIN, receive errors, the lifecycle, the
+owed ACK and the host receive marks. dv/oe/run.py runs them before the
+simulations.
 
 Peer
 ~~~~
@@ -367,6 +381,20 @@ Retransmission and impairments
      - a go-back over ordinary, passed, cancelled and waiting speculative
        messages
      - only the ordinary and passed ones are resent
+   * - test_recovery.new_message_after_go_back
+     - four messages lost, the peer's ACKs held, a new message queued at the
+       first resend
+     - the four resends in order, then the new message within the scheduling
+       bound of the last resend's first beat, with no advancing ACK and no
+       second expiry before it
+   * - test_recovery.new_message_after_partly_acknowledged_go_back
+     - as above, the peer holding the first three, whose ACK arrives while the
+       first resend is on the wire
+     - the third message at least skipped, the fourth resent, then the new
+       message within the bound, with no further ACK or expiry
+   * - test_recovery.new_message_after_go_back_with_duplicate_acks
+     - as above, with three copies of the peer's ACK following it
+     - as above, and no fast retransmission
    * - test_impair (nine tests with one impairment each)
      - 300 to 600 messages on four connections, 40% speculative, random
        backpressure, with one of: engine frames lost, peer segments lost,
@@ -456,6 +484,62 @@ Lifecycle, receive errors and corners
        taken in the first cycle, an ABORT of a connection closed by reset
        refused
 
+Owed ACK and host streams
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In test_owed a driver gives each speculative message of connection 0 a cancel
+at the second beat of its frame, so every such frame is granted before its
+verdict and ends with the abort mark. The tests take a segment as owed when
+its last beat came at least 5 cycles before the aborted frame's end, which is
+the specification's bound for a segment's effect to reach the scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - test_owed.cancelled_frames_with_peer_data
+     - 160 speculative messages of 16 to 256 bytes, the next one arriving
+       while the previous frame is on the wire, and peer data segments whose
+       last beats fall from 14 cycles before to 4 after each aborted frame's
+       end
+     - 160 cancelled and aborted, no late verdict, each aborted frame that owed
+       an ACK followed by a good frame carrying it, at least 20 such frames and
+       10 segments within a cycle of an aborted frame's end, every segment
+       answered within the E2 bound
+   * - test_owed.cancelled_frames_beside_other_traffic
+     - as above, with connections 1 to 3 sending ordinary messages, host
+       frames waiting to take turns, and MAC stalls of up to 14 cycles after
+       the aborted frames, so that the next message is eligible when the
+       connection is served again
+     - as above
+   * - test_owed.owed_ack_in_state_and_after_close
+     - a segment during a cancelled 256-byte frame, the MAC stalled after it,
+       then ABORT and OPEN with the same setup before the stall ends
+     - STATE bits 8 and 14 set while the ACK is owed and clear after the ABORT
+       and the OPEN, a held pure ACK, if any, ends with the abort mark, the new
+       generation sends its message and no pure ACK
+   * - test_owed.retransmission_ahead_of_owed_ack
+     - a lost message, and a 256-byte speculative frame granted before the
+       expiry and cancelled after it, with a segment and a new message arriving
+       during the frame
+     - the retransmission comes first and carries the acknowledgement, then the
+       new message, and no pure ACK follows
+   * - test_host.receive_marks
+     - host frames of 60 to 2,000 bytes with and without the FCS mark, 16
+       bursts of three short frames back to back with the host stream stalled,
+       and cut frames followed at once by a short frame
+     - at least 15 frames with each mark and 8 cut, no host room drop,
+       RX_OVERSIZE equal to the frames sent over 95 beats
+   * - test_host.transmit_discards
+     - 13 host frames of 17 to 3,000 bytes, 6 of them over 128 beats, with
+       messages between, sent three times: back to back, with host gaps, and
+       with MAC stalls
+     - TX_HOST_DISCARDS equal to the frames over 128 beats, every other host
+       frame sent
+
 Review findings and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -493,6 +577,12 @@ findings), and test_targets one per target (see Targets).
      - small, default
      - 900 s
    * - test_closure
+     - small, default
+     - 600 s
+   * - test_owed
+     - small, default, wide
+     - 600 s
+   * - test_host
      - small, default
      - 600 s
 
@@ -564,6 +654,17 @@ Each corner case of this plan is covered by the tests below.
        test_rxerrors.fin_rows
    * - a gap inside a message, before its last beat included
      - test_drops.message_drops
+   * - a segment that ends as an aborted frame ends, and an owed ACK against
+       a retransmission and against a close
+     - test_owed.cancelled_frames_with_peer_data,
+       test_owed.retransmission_ahead_of_owed_ack,
+       test_owed.owed_ack_in_state_and_after_close
+   * - a new message during a go-back, also when an ACK covers part of it
+     - test_recovery.new_message_after_go_back,
+       test_recovery.new_message_after_partly_acknowledged_go_back
+   * - host receive frames with the FCS mark and cut after 95 beats, host
+       transmit frames over 128 beats
+     - test_host.receive_marks, test_host.transmit_discards
    * - reset in mid-traffic, during recovery and closes, and every port in
        the first cycle after it
      - test_reset.reset_in_mid_traffic,
@@ -1404,6 +1505,54 @@ coverage builds already in place, took 622 s and ended with 255 passed, 0
 failed and 4 known issues (the two known tests on small and default). The
 coverage figures above did not change.
 
+Owed ACK, host marks and resend order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above predate the owed ACK, the host receive marks and the host
+discard count. With the scheduler's owed ACK and resend-owed flag and the host
+marks and discard count in the RTL, we ran every module on every set of its
+plan with ``--jobs 2``, in several runs of ``--only`` over the same RTL. All
+267 runs passed, with the model self-tests (102 cases) in each run.
+
+On the RTL with the host marks but without the owed ACK, the model's owed
+ACK check failed mixed_traffic and stress of test_traffic on small and
+default, mixed_traffic_window_changes on small, five tests of test_impair on
+each of small and default, and test_owed.cancelled_frames_beside_other_traffic
+on small, each with a message frame granted after an aborted frame that owed
+an ACK. test_owed.owed_ack_in_state_and_after_close failed there on STATE bit
+14. test_owed.cancelled_frames_with_peer_data and the go-back tests of
+test_recovery passed on that RTL too, so they do not tell the two designs
+apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - small
+     - default
+   * - aborted frames that owed an ACK, alone and beside other traffic
+     - 60, 70
+     - 60, 70
+   * - longest answer to a segment in test_owed (bound)
+     - 99 (620)
+     - 99 (1,080)
+   * - new message after the last resend's first beat (bound)
+     - 10 (558)
+     - 10 (1,018)
+   * - host receive frames with the FCS mark, cut, plain
+     - 31, 9, 31
+     - 31, 9, 31
+
+We ran the whole plan again on a later RTL, which also moves the
+retransmission timers into a unit of their own and discards host transmit
+frames over 95 beats. Of the 267 runs, 241 passed and 26 failed, every failure
+because a host transmit frame of 96 to 128 beats (2,048 bytes in these tests)
+was not sent: test_host.transmit_discards on small and default,
+test_drops.host_transmit and the three tests of test_traffic on all five sets,
+test_reset.reset_in_mid_traffic on small, default and large, and
+test_targets.frames_back_to_back on default. They are listed in
+dv/known_issues.txt.
+
 What is not covered yet
 -----------------------
 
@@ -1432,3 +1581,17 @@ What is not covered yet
   where two events may be applied in either order within it, so a slower
   legal path is not flagged.
 - There is no gate-level simulation of the engine.
+- The model takes an ACK as owed only when the segment that set the pending
+  ACK ended ``RX_LAG`` cycles before the aborted frame's end, and leaves STATE
+  bit 14 uncompared otherwise. test_owed checks the owed ACK with the
+  specification's 5 cycles instead, but only for connection 0 of its own
+  stimulus.
+- test_owed places peer segments relative to an aborted frame's end as
+  predicted at its second beat, which holds only while the MAC is ready
+  through the frame. With the MAC stalls of the second test the offsets are
+  approximate.
+- Which messages of a partly acknowledged go-back are skipped depends on when
+  the engine grants the resend after the first, so only the skip of the third
+  message is required.
+- STATE bit 14 is read against the model directly in one test. Elsewhere it is
+  compared only at quiet points, where it is normally clear.

@@ -54,6 +54,8 @@ PLAN = [
     ("test_rxerrors", ("small", "default"), 900, None),
     ("test_corners", ALL, 900, None),
     ("test_closure", ("small", "default"), 600, None),
+    ("test_owed", ("small", "default", "wide"), 600, None),
+    ("test_host", ("small", "default"), 600, None),
 ]
 
 SEED = 20261221

@@ -839,8 +839,8 @@ class ModelTest(unittest.TestCase):
         bench = Bench()
         m = bench.model
         m.begin_cycle(bench.cycle)
-        m.host_tx_frame(bench.cycle, b"\x02" * (128 * 16))
-        m.host_tx_frame(bench.cycle, b"\x03" * (128 * 16 + 1))
+        m.host_tx_frame(bench.cycle, b"\x02" * (95 * 16))
+        m.host_tx_frame(bench.cycle, b"\x03" * (95 * 16 + 1))
         self.assertEqual(m.counters[Counter.TX_HOST_DISCARDS], 1)
         self.assertEqual(len(m.host_tx), 1)
         self.assertClean(bench)
@@ -872,6 +872,23 @@ class ModelTest(unittest.TestCase):
         bench.receive(arp)
         m.host_rx_frame(bench.cycle, bench.cycle + 4, arp, 2)
         self.assertErrors(bench, "ends with tuser 0x2, expected 0x0")
+
+    def test_cut_host_frame_may_leave_before_its_input_ends(self):
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        arp = bytes.fromhex("ffffffffffff") + PEER_MAC.to_bytes(6, "big") + b"\x08\x06" + bytes(46)
+        long = arp + bytes(125 * 16 - len(arp))
+        m.begin_cycle(bench.cycle)
+        m.host_rx_frame(bench.cycle - 100, bench.cycle, long[: 95 * 16], 2)
+        self.assertEqual(len(m.outstanding()), 1)
+        bench.receive(long, fcs_bad=True)
+        self.assertEqual(m.counters[Counter.RX_HOST_FRAMES], 1)
+        self.assertEqual(m.outstanding(), [])
+        self.assertClean(bench)
+        m.begin_cycle(bench.cycle)
+        m.host_rx_frame(bench.cycle - 100, bench.cycle, long[: 95 * 16], 0)
+        self.assertErrors(bench, "with none expected")
 
     def test_finish_requires_an_end_for_every_message(self):
         bench = Bench()
@@ -979,6 +996,16 @@ class ModelTest(unittest.TestCase):
         bench.idle_until(560)
         bench.message(0, b"n" * 16)
         bench.engine_frame(0, b"n" * 16, 600)
+        self.assertErrors(bench, "waits for its go-back")
+
+    def test_pure_ack_waits_for_the_go_back(self):
+        # The expiry in cycle 513 asks for A again, and a segment then sets the pending ACK. A pure ACK granted
+        # after cycle 517 came ahead of the resend.
+        bench = self.timed_bench()
+        bench.sent(0, b"a" * 64)
+        bench.idle_until(540)
+        bench.receive(bench.peer_frame(0, RCV_START, SND_START, b"xyz"))
+        bench.engine_frame(0, b"", 600)
         self.assertErrors(bench, "waits for its go-back")
 
     def test_frame_end_just_before_the_expiry_may_miss_the_go_back(self):

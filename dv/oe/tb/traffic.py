@@ -51,9 +51,9 @@ async def host_frames(env, rng, count, gap=(20, 400), oversize_share=0.05):
     for _ in range(count):
         await ClockCycles(env.dut.i_clk, rng.randint(*gap))
         if rng.random() < oversize_share:
-            length = rng.choice([2049, rng.randint(2050, 2300)])
+            length = rng.choice([1521, rng.randint(1522, 2300)])
         else:
-            length = rng.choice([60, 64, 2048, rng.randint(42, 1514), rng.randint(42, 1514)])
+            length = rng.choice([60, 64, 1514, rng.randint(42, 1514), rng.randint(42, 1514)])
         frame = bytes([0xFF] * 6) + bytes([0x02, 0x77, 0, 0, 0, rng.randrange(256)]) + b"\x88\xb5"
         frame += bytes(rng.randrange(256) for _ in range(max(0, length - len(frame))))
         env.host_frame(frame)

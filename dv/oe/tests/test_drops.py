@@ -244,13 +244,13 @@ async def host_stall_keeps_segments_flowing(dut):
 
 @cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
 async def host_transmit(dut):
-    """Host frames go out byte for byte and gapless whatever the host's gaps; one over 128 beats is discarded."""
+    """Host frames go out byte for byte and gapless whatever the host's gaps; those over 95 beats are discarded."""
     env = Env(dut, seed=17)
     rng = random.Random(17)
     await env.start(connections=1)
     env.start_peer()
     env.host_tx_src.set_pause_generator(random_pauses(random.Random(18), 0.5))
-    lengths = [60, 2048, 2049, 42, 1514, 2300, 17, 64, 2047]
+    lengths = [60, 1520, 1521, 42, 1514, 2300, 17, 64, 2048]
     for length in lengths:
         env.host_frame(bytes([0xFF] * 6) + bytes(rng.randrange(256) for _ in range(length - 6)))
         if rng.random() < 0.5:
@@ -258,6 +258,6 @@ async def host_transmit(dut):
     await env.host_tx_src.wait()
     await env.quiesce()
     await env.check_registers()
-    sent = sum(1 for length in lengths if length <= 2048)
-    assert env.model.counters[Counter.TX_HOST_FRAMES] == sent, "host frames over 128 beats were not discarded alone"
+    sent = sum(1 for length in lengths if length <= 1520)
+    assert env.model.counters[Counter.TX_HOST_FRAMES] == sent, "host frames over 95 beats were not discarded alone"
     env.finish()
