@@ -928,6 +928,10 @@ Where requests meet
        c that advances snd_una is applied
      - the ACK wins: the timer restarts, or stops if nothing is outstanding,
        and the expiry has no effect
+   * - the timer of c expires with snd_una = snd_nxt and no probe wanted, in
+       the cycle in which a message frame of c ends good
+     - the frame end wins: the timer is started, as for a good end while
+       the timer is stopped
    * - the third duplicate ACK of c while a go-back of c is in progress
      - no fast retransmission; the go-back resends the message at snd_una
    * - an ACK that advances snd_una past a message waiting to be resent
