@@ -805,3 +805,50 @@ starts at the end register, keeps +1,644.8 ps.
 These figures have no wires and no clock tree, and hold is not repaired at
 this step. Apart from the abort mark, the tightest paths start at
 ``i_msg_tuser``, in the push into the send buffer and the payload sum.
+
+Order-entry engine layout
+-------------------------
+
+``make pnr-oe`` lays the engine out whole at its smallest tested size (4
+connections of 2,048 bytes), with the engine's constraints and the flow
+settings above. This size is already past the 40,000 cells of a whole-block
+layout: synthesis gives 106,709 cells (20,371 um²) and 22 macros, so most of
+the engine does not scale with the connection count. Two runs were made, on
+the RTL before the owed ACK, the exact resend-owed flag and the host receive
+marks, and neither reached routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Macro placement
+     - Where it stopped
+   * - first
+     - the flow's macro placer
+     - detailed placement after clock tree synthesis found no site for the
+       leaf clock buffer ``clkbuf_leaf_7_i_clk`` between the macros
+   * - second
+     - the fixed grid of syn/macro_grid.tcl, as for prg_ledger
+     - detailed placement after the timing repair that follows clock tree
+       synthesis failed on 1,153 cells
+
+In the second run, placement ended with +113.0 ps of setup slack on an ideal
+clock. With the clock tree in place, o_mac_tx_tuser failed by 306.1 ps, and
+setup repair brought it to -183.3 ps. The path runs from a verdict register of
+prg_oe_txin through the scheduler's verdict table multiplexer to the port,
+which the constraints give 1,000 ps after the edge (see Constraints). Hold
+repair then found 8,353 endpoints below the hold margin, the worst -613 ps on
+the MAC receive input register of prg_oe_rxparse and on the write data of the
+host transmit buffer's macros, and inserted 17,587 buffers (6.1% of the
+area). These inputs are captured straight into flops and macro pins, and
+their 50 ps minimum input delay is short of the clock tree latency. The
+buffers crowded the rows next to the macro grid, and legalization failed.
+
+So the engine has no routed layout. Its best figure is -183.3 ps of setup at
+the slow corner after clock tree synthesis, with placement parasitics, at
+o_mac_tx_tuser. Two changes are needed before a third run: the abort mark
+must be formed from a register that holds the selected verdict of the
+frame's last beat, so that the port sees one gate after a flop, and the
+inputs that go straight into flops or macro pins need a register stage or a
+minimum input delay that states the neighbour's own clock tree latency, with
+its reason.

@@ -68,6 +68,8 @@ export CORE_UTILIZATION ?= $(or $(PRG_UTILIZATION_$(PRG_UNIT)),35)
 # may move a cell (at 35% and at 30% utilization). The fixed grid leaves a row channel under
 # every row of tiles instead.
 PRG_MACRO_GRID_prg_ledger = $(PRG_ROOT)/syn/macro_grid.tcl
+# The same happened to the engine's clock tree between its 22 placed macros.
+PRG_MACRO_GRID_prg_oe_top = $(PRG_ROOT)/syn/macro_grid.tcl
 ifneq ($(PRG_MACRO_GRID_$(PRG_UNIT)),)
 export MACRO_PLACEMENT_TCL ?= $(PRG_MACRO_GRID_$(PRG_UNIT))
 endif
