@@ -680,12 +680,21 @@ module prg_oe_conn
     logic open_before;
     logic drain_before;
 
+    // Reset with the table, so the first cycle after a reset compares against its reset state
     always_ff @(posedge i_clk) begin
-      live_before       <= live[conn];
-      state_before      <= state_r[conn];
-      generation_before <= generation_r[conn];
-      open_before       <= open_command[conn];
-      drain_before      <= drain_command[conn];
+      if (!i_rst_n) begin
+        live_before       <= 1'b0;
+        state_before      <= CONN_CLOSED;
+        generation_before <= '0;
+        open_before       <= 1'b0;
+        drain_before      <= 1'b0;
+      end else begin
+        live_before       <= live[conn];
+        state_before      <= state_r[conn];
+        generation_before <= generation_r[conn];
+        open_before       <= open_command[conn];
+        drain_before      <= drain_command[conn];
+      end
     end
 
     // A closed, reset or failed connection only opens; a live one only drains or closes
@@ -735,11 +744,19 @@ module prg_oe_conn
     logic quiet_before;
 
     always_ff @(posedge i_clk) begin
-      tick_before     <= i_time[TICK_W-1:0] == TICK_W'(conn);
-      draining_before <= state_r[conn] == CONN_DRAINING;
-      empty_before    <= i_txbuf_empty[conn];
-      pending_before  <= pending_r[conn];
-      quiet_before    <= !late_here[conn] && !command_select[conn];
+      if (!i_rst_n) begin
+        tick_before     <= 1'b0;
+        draining_before <= 1'b0;
+        empty_before    <= 1'b0;
+        pending_before  <= 1'b0;
+        quiet_before    <= 1'b0;
+      end else begin
+        tick_before     <= i_time[TICK_W-1:0] == TICK_W'(conn);
+        draining_before <= state_r[conn] == CONN_DRAINING;
+        empty_before    <= i_txbuf_empty[conn];
+        pending_before  <= pending_r[conn];
+        quiet_before    <= !late_here[conn] && !command_select[conn];
+      end
     end
 
     drained_only_empty_without_pending :

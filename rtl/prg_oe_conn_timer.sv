@@ -224,8 +224,13 @@ module prg_oe_conn_timer
     logic [BACKOFF_W-1:0] backoff_limit_before;
 
     always_ff @(posedge i_clk) begin
-      backoff_before       <= backoff_r[conn];
-      backoff_limit_before <= i_timer_config.backoff_limit;
+      if (!i_rst_n) begin
+        backoff_before       <= '0;
+        backoff_limit_before <= '0;
+      end else begin
+        backoff_before       <= backoff_r[conn];
+        backoff_limit_before <= i_timer_config.backoff_limit;
+      end
     end
 
     backoff_within_limit :

@@ -614,11 +614,18 @@ module prg_oe_sched
     logic aborted_expected_r;
 
     always_ff @(posedge i_clk) begin
-      restart_r <= restart;
-      old_done_r <= done_here && i_frame_done.generation != view.generation && !restart
-          && !message_load;
-      spec_wait_before_r <= spec_wait_r;
-      aborted_expected_r <= aborted_r && !discarded_now;
+      if (!i_rst_n) begin
+        restart_r          <= 1'b0;
+        old_done_r         <= 1'b0;
+        spec_wait_before_r <= 1'b0;
+        aborted_expected_r <= 1'b0;
+      end else begin
+        restart_r <= restart;
+        old_done_r <= done_here && i_frame_done.generation != view.generation && !restart
+            && !message_load;
+        spec_wait_before_r <= spec_wait_r;
+        aborted_expected_r <= aborted_r && !discarded_now;
+      end
     end
 
     generation_state_cleared :
