@@ -45,6 +45,7 @@ module prg_oe_sched_formal
       .i_verdict_state    (i_verdict_state),
       .i_conn_view        (i_conn_view),
       .i_close            (i_close),
+      .i_close_now        ('0),
       .i_end_valid        (i_end_valid),
       .i_end              (i_end),
       .i_host_pending     (i_host_pending),

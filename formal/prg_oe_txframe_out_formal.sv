@@ -14,6 +14,7 @@ module prg_oe_txframe_out_formal
     input  logic                             i_mark_verdict,
     input  logic           [CONNECTIONS-1:0] i_kill_select,
     input  logic           [CONNECTIONS-1:0] i_close,
+    input  logic           [CONNECTIONS-1:0] i_close_now,
     input  frame_done_t                      i_frame,
     input  verdict_state_e                   i_verdict_state[VERDICTS],
     input  logic                             i_mac_tx_tready,
@@ -43,6 +44,7 @@ module prg_oe_txframe_out_formal
       .i_mark_verdict    (i_mark_verdict),
       .i_kill_select     (i_kill_select),
       .i_close           (i_close),
+      .i_close_now       (i_close_now),
       .i_frame           (i_frame),
       .o_advance         (advance),
       .i_verdict_state   (i_verdict_state),
@@ -109,7 +111,10 @@ module prg_oe_txframe_out_formal
   logic                              late_r;
 
   assign first_offer = loaded_last_r;
-  assign killed_now = first_offer && !forced_r && (select_r & i_close) != '0;
+  logic [CONNECTIONS-1:0] closing;
+
+  assign closing = i_close | i_close_now;
+  assign killed_now = first_offer && !forced_r && (select_r & closing) != '0;
   assign expected_mark = forced_r || killed_now
       || verdict_r && i_verdict_state[vidx_r] != VERDICT_PASS;
   assign expected_late = !killed_now && verdict_r && i_verdict_state[vidx_r] == VERDICT_WAITING;
@@ -130,7 +135,7 @@ module prg_oe_txframe_out_formal
       select_r  <= i_kill_select;
       frame_r   <= i_frame;
       closed_r  <= 1'b0;
-    end else if ((select_r & i_close) != '0) begin
+    end else if ((select_r & closing) != '0) begin
       closed_r <= 1'b1;
     end
     if (first_offer) begin
@@ -147,7 +152,7 @@ module prg_oe_txframe_out_formal
       report_r       <= frame_r;
       report_r.good  <= !o_mac_tx_tuser;
       report_r.late  <= first_offer ? expected_late : late_r;
-      report_r.stale <= frame_r.stale || closed_r || (select_r & i_close) != '0;
+      report_r.stale <= frame_r.stale || closed_r || (select_r & closing) != '0;
     end
   end
 

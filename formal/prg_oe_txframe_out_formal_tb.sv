@@ -46,6 +46,7 @@ module prg_oe_txframe_out_formal_tb
       .i_mark_verdict (mark_verdict),
       .i_kill_select  (kill_select),
       .i_close        (close),
+      .i_close_now    ('0),
       .i_frame        (frame),
       .i_verdict_state(verdict_state),
       .i_mac_tx_tready(mac_tready),

@@ -30,6 +30,7 @@ module prg_oe_conn
     output logic          [CONNECTIONS-1:0] o_retransmit_single,
     output logic          [CONNECTIONS-1:0] o_close,
     output close_reason_e                   o_close_reason     [CONNECTIONS],
+    output logic          [CONNECTIONS-1:0] o_reset_select,
     output logic                            o_release_valid,
     output ack_release_t                    o_release,
     output logic                            o_decision_valid,
@@ -309,6 +310,10 @@ module prg_oe_conn
   assign late_set_pending = late_pending_r || late_challenge;
 
   assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
+
+  // A RST close of this cycle straight from the flops. The live and ABORT terms are left out,
+  // because a connection that fails them is not sending or is closing anyway.
+  assign o_reset_select = late_valid_r && late_reset_r ? late_select_r : '0;
   assign late_applied = late_here != '0;
   assign late_rcv = late_end_r + SEQ_W'(late_fin);
 

@@ -6,48 +6,49 @@ module prg_oe_csr
     parameter  int unsigned SEND_BUFFER = 4096,
     localparam int unsigned STROBE_W    = CSR_DATA_W / 8
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // AXI4-LITE
-    input  logic                             i_csr_awvalid,
-    output logic                             o_csr_awready,
-    input  logic            [CSR_ADDR_W-1:0] i_csr_awaddr,
-    input  logic                             i_csr_wvalid,
-    output logic                             o_csr_wready,
-    input  logic            [CSR_DATA_W-1:0] i_csr_wdata,
-    input  logic            [  STROBE_W-1:0] i_csr_wstrb,
-    output logic                             o_csr_bvalid,
-    input  logic                             i_csr_bready,
-    output logic            [           1:0] o_csr_bresp,
-    input  logic                             i_csr_arvalid,
-    output logic                             o_csr_arready,
-    input  logic            [CSR_ADDR_W-1:0] i_csr_araddr,
-    output logic                             o_csr_rvalid,
-    input  logic                             i_csr_rready,
-    output logic            [CSR_DATA_W-1:0] o_csr_rdata,
-    output logic            [           1:0] o_csr_rresp,
+    input  logic                              i_csr_awvalid,
+    output logic                              o_csr_awready,
+    input  logic            [ CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic                              i_csr_wvalid,
+    output logic                              o_csr_wready,
+    input  logic            [ CSR_DATA_W-1:0] i_csr_wdata,
+    input  logic            [   STROBE_W-1:0] i_csr_wstrb,
+    output logic                              o_csr_bvalid,
+    input  logic                              i_csr_bready,
+    output logic            [            1:0] o_csr_bresp,
+    input  logic                              i_csr_arvalid,
+    output logic                              o_csr_arready,
+    input  logic            [ CSR_ADDR_W-1:0] i_csr_araddr,
+    output logic                              o_csr_rvalid,
+    input  logic                              i_csr_rready,
+    output logic            [ CSR_DATA_W-1:0] o_csr_rdata,
+    output logic            [            1:0] o_csr_rresp,
     // TIME BASE AND GLOBAL CONFIGURATION
-    output logic            [    TIME_W-1:0] o_time,
-    output logic            [          47:0] o_local_mac,
-    output logic            [          31:0] o_local_ip,
-    output logic            [           7:0] o_ip_ttl,
-    output logic            [           7:0] o_ip_tos,
-    output logic            [           7:0] o_verdict_latency,
+    output logic            [     TIME_W-1:0] o_time,
+    output logic            [           47:0] o_local_mac,
+    output logic            [           31:0] o_local_ip,
+    output logic            [            7:0] o_ip_ttl,
+    output logic            [            7:0] o_ip_tos,
+    output logic            [            7:0] o_verdict_latency,
     // CONNECTIONS
-    output conn_setup_t                      o_conn_setup     [CONNECTIONS],
-    output logic                             o_command_valid,
-    output conn_command_t                    o_command,
-    output timer_config_t                    o_timer_config,
-    input  conn_view_t                       i_conn_view      [CONNECTIONS],
+    output conn_setup_t                       o_conn_setup     [CONNECTIONS],
+    output logic                              o_command_valid,
+    output conn_command_t                     o_command,
+    output logic            [CONNECTIONS-1:0] o_abort_select,
+    output timer_config_t                     o_timer_config,
+    input  conn_view_t                        i_conn_view      [CONNECTIONS],
     // COUNTED EVENTS
-    input  txin_events_t                     i_txin_events,
-    input  txbuf_events_t                    i_txbuf_events,
-    input  sched_events_t                    i_sched_events,
-    input  txframe_events_t                  i_txframe_events,
-    input  rxparse_events_t                  i_rxparse_events,
-    input  conn_events_t                     i_conn_events,
+    input  txin_events_t                      i_txin_events,
+    input  txbuf_events_t                     i_txbuf_events,
+    input  sched_events_t                     i_sched_events,
+    input  txframe_events_t                   i_txframe_events,
+    input  rxparse_events_t                   i_rxparse_events,
+    input  conn_events_t                      i_conn_events,
     // INTERRUPT
-    output logic                             o_irq
+    output logic                              o_irq
 );
 
   localparam int unsigned WORD_BYTES_W = $clog2(STROBE_W);
@@ -595,6 +596,12 @@ module prg_oe_csr
   assign o_command_valid = i_rst_n && command_valid_r
       && |(command_select_r & command_still_allowed);
   assign o_command = command_r;
+
+  // The ABORT of this cycle straight from the command flops, for the grant and the abort mark.
+  // It skips the second state check, because a connection that fails it closed at the last
+  // edge and has its close pulse in this cycle anyway.
+  assign o_abort_select = command_valid_r && command_r.kind == CONN_COMMAND_ABORT ?
+      command_select_r : '0;
 
   // COUNTERS AND INTERRUPTS
   word_t counter_r[COUNTERS];

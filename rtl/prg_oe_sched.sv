@@ -13,6 +13,7 @@ module prg_oe_sched
     input  verdict_state_e                   i_verdict_state    [   VERDICTS],
     input  conn_view_t                       i_conn_view        [CONNECTIONS],
     input  logic           [CONNECTIONS-1:0] i_close,
+    input  logic           [CONNECTIONS-1:0] i_close_now,
     input  logic                             i_end_valid,
     input  msg_end_t                         i_end,
     input  logic                             i_host_pending,
@@ -74,6 +75,7 @@ module prg_oe_sched
 
   // Per-connection requests and grant candidates
   conn_mask_t                   live;
+  conn_mask_t                   sendable;
   conn_mask_t                   retx_request;
   conn_mask_t                   message_request;
   conn_mask_t                   probe_request;
@@ -295,6 +297,10 @@ module prg_oe_sched
     logic restart;
 
     assign live[conn] = view.state == CONN_ESTABLISHED || view.state == CONN_DRAINING;
+
+    // The view shows a close one cycle after it takes effect, and a frame granted in that
+    // cycle would follow the close, so the close of this cycle is masked here from flops.
+    assign sendable[conn] = live[conn] && !i_close_now[conn];
     assign opened = view.generation != generation_r;
     assign restart = i_close[conn] || opened;
 
@@ -367,7 +373,7 @@ module prg_oe_sched
     // resends still owed, from the start until none before the limit is left, and the
     // connection's other frames wait for them.
     assign retx_stale = retx_taken_now || retx_taken_r != '0;
-    assign retx_request[conn] = live[conn] && !unresolved && !retx_stale && retx.valid
+    assign retx_request[conn] = sendable[conn] && !unresolved && !retx_stale && retx.valid
         && retx.generation == view.generation;
     assign retx_first = retx_request[conn] || i_resend_owed[conn];
 
@@ -381,16 +387,16 @@ module prg_oe_sched
     // duplicate ACK. An ACK owed after an aborted frame goes ahead of new messages and probes.
     logic ack_ready;
 
-    assign ack_ready = live[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
+    assign ack_ready = sendable[conn] && !busy && !retx_first && view.pending_ack && flight_r == '0;
     assign owed_request[conn] = ack_ready && view.ack_owed;
 
-    assign message_request[conn] = live[conn] && !opened && !busy && !retx_first && head.valid
+    assign message_request[conn] = sendable[conn] && !opened && !busy && !retx_first && head.valid
         && head_current && head.due && !cancelled && !dropped && fits && !retry_held
         && !owed_request[conn];
 
     // The connection table clears its probe request at the grant event, and the view shows
     // it one cycle later. The registered sequence number trails an OPEN by one cycle.
-    assign probe_ready = live[conn] && !opened && !busy && !retx_first && view.probe
+    assign probe_ready = sendable[conn] && !opened && !busy && !retx_first && view.probe
         && !probe_taken_now && !owed_request[conn];
     assign probe_request[conn] = probe_ready && !message_request[conn];
     assign ack_request[conn] = ack_ready && !probe_ready && !message_request[conn];
@@ -592,7 +598,7 @@ module prg_oe_sched
 
     grant_only_when_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        conn_load[conn] |-> live[conn] && !i_close[conn]);
+        conn_load[conn] |-> live[conn] && !i_close[conn] && !i_close_now[conn]);
 
     owed_ack_before_new_frames :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

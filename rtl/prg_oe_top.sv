@@ -95,8 +95,8 @@ module prg_oe_top
   logic            [              7:0] ip_ttl;
   logic            [              7:0] ip_tos;
   logic            [              7:0] verdict_latency;
-  conn_setup_t                         conn_setup        [CONNECTIONS];
-  conn_view_t                          conn_view         [CONNECTIONS];
+  conn_setup_t                         conn_setup                                     [CONNECTIONS];
+  conn_view_t                          conn_view                                      [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] conn_room;
   logic            [  CONNECTIONS-1:0] conn_established;
   logic            [  CONNECTIONS-1:0] conn_live;
@@ -107,10 +107,13 @@ module prg_oe_top
 
   // Connection closes and retransmission
   logic            [  CONNECTIONS-1:0] close;
-  close_reason_e                       close_reason      [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] abort_select;
+  logic            [  CONNECTIONS-1:0] reset_select;
+  logic            [  CONNECTIONS-1:0] close_now;  // ABORT or RST close of this cycle
+  close_reason_e                       close_reason                                   [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] retransmit_start;
   logic            [  CONNECTIONS-1:0] retransmit_single;
-  retx_head_t                          retx_head         [CONNECTIONS];
+  retx_head_t                          retx_head                                      [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] resend_owed;
   logic            [  CONNECTIONS-1:0] conn_empty;
 
@@ -121,8 +124,8 @@ module prg_oe_top
   logic            [       BEAT_W-1:0] write_data;
   logic                                end_valid;
   msg_end_t                            msg_end;
-  verdict_state_e                      verdict_state     [   VERDICTS];
-  msg_head_t                           head              [CONNECTIONS];
+  verdict_state_e                      verdict_state                                  [   VERDICTS];
+  msg_head_t                           head                                           [CONNECTIONS];
 
   // Grant path
   logic                                grant_valid;
@@ -184,6 +187,7 @@ module prg_oe_top
 
   assign o_conn_ready = conn_established & conn_room;
   assign open_valid   = command_valid && command.kind == CONN_COMMAND_OPEN;
+  assign close_now    = abort_select | reset_select;
 
   // TRANSMIT
   prg_oe_txin #(
@@ -271,6 +275,7 @@ module prg_oe_top
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),
+      .i_close_now        (close_now),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -301,6 +306,7 @@ module prg_oe_top
       .i_end             (msg_end),
       .i_verdict_state   (verdict_state),
       .i_close           (close),
+      .i_close_now       (close_now),
       .o_read_valid      (read_valid),
       .o_read_conn       (read_conn),
       .o_read_word       (read_word),
@@ -419,6 +425,7 @@ module prg_oe_top
       .o_retransmit_single(retransmit_single),
       .o_close            (close),
       .o_close_reason     (close_reason),
+      .o_reset_select     (reset_select),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -459,6 +466,7 @@ module prg_oe_top
       .o_conn_setup     (conn_setup),
       .o_command_valid  (command_valid),
       .o_command        (command),
+      .o_abort_select   (abort_select),
       .o_timer_config   (timer_config),
       .i_conn_view      (conn_view),
       .i_txin_events    (txin_events),

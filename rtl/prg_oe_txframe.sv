@@ -16,6 +16,7 @@ module prg_oe_txframe
     input  msg_end_t                            i_end,
     input  verdict_state_e                      i_verdict_state   [   VERDICTS],
     input  logic            [  CONNECTIONS-1:0] i_close,
+    input  logic            [  CONNECTIONS-1:0] i_close_now,
     // SEND BUFFER READ
     output logic                                o_read_valid,
     output logic            [       CONN_W-1:0] o_read_conn,
@@ -631,6 +632,7 @@ module prg_oe_txframe
       .i_mark_verdict    (active.message && active.spec),
       .i_kill_select     (active.kill_select),
       .i_close           (i_close),
+      .i_close_now       (i_close_now),
       .i_frame           (frame_report),
       .o_advance         (advance),
       .i_verdict_state   (i_verdict_state),

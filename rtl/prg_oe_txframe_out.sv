@@ -15,6 +15,7 @@ module prg_oe_txframe_out
     input logic i_mark_verdict,  // speculative message
     input logic [CONNECTIONS-1:0] i_kill_select,  // the frame's connection, none for host frames
     input logic [CONNECTIONS-1:0] i_close,
+    input logic [CONNECTIONS-1:0] i_close_now,  // ABORT or RST close of this cycle, from flops
     input frame_done_t i_frame,  // report fields, good and late ignored
     output logic o_advance,
     // VERDICTS
@@ -106,10 +107,14 @@ module prg_oe_txframe_out
     end
   end
 
-  // A close in the cycle of the first offer still kills the frame. Its term comes from two
-  // registers through one AND-OR level and joins the forced mark, so the verdict term keeps
-  // its single gate to the port.
-  assign kill_now = |(kill_select_r & i_close);
+  // A close in the cycle of the first offer still kills the frame, also an ABORT or RST
+  // taking effect in that cycle, whose pulse comes one cycle later. Its term comes from flops
+  // through one AND-OR level and joins the forced mark, so the verdict term keeps its single
+  // gate to the port.
+  logic [CONNECTIONS-1:0] closing;
+
+  assign closing = i_close | i_close_now;
+  assign kill_now = |(kill_select_r & closing);
   assign mark_early = mark_forced_r || kill_now;
   assign o_mac_tx_tuser = mark_early || |(mark_select_r & not_pass);
 
@@ -132,7 +137,7 @@ module prg_oe_txframe_out
 
   // A close after the last beat is loaded no longer kills the frame, but its end is still
   // reported stale up to the transfer
-  assign tail_closed   = (tail_select_r & i_close) != '0;
+  assign tail_closed   = (tail_select_r & closing) != '0;
 
   always_ff @(posedge i_clk) begin
     if (o_advance && i_beat_last) begin

@@ -76,6 +76,7 @@ module prg_oe_conn_tb
       .o_retransmit_single(o_retransmit_single),
       .o_close            (o_close),
       .o_close_reason     (close_reason),
+      .o_reset_select     (),
       .o_release_valid    (o_release_valid),
       .o_release          (o_release),
       .o_decision_valid   (o_decision_valid),

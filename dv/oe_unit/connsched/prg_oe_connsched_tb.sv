@@ -46,6 +46,7 @@ module prg_oe_connsched_tb
   retx_head_t                       retx_head         [CONNECTIONS];
   logic           [CONNECTIONS-1:0] resend_owed;
   logic           [CONNECTIONS-1:0] close;
+  logic           [CONNECTIONS-1:0] reset_select;
   close_reason_e                    close_reason      [CONNECTIONS];
   logic           [CONNECTIONS-1:0] retransmit_start;
   logic           [CONNECTIONS-1:0] retransmit_single;
@@ -68,6 +69,7 @@ module prg_oe_connsched_tb
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),
+      .i_close_now        (reset_select),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -110,6 +112,7 @@ module prg_oe_connsched_tb
       .o_retransmit_single(retransmit_single),
       .o_close            (close),
       .o_close_reason     (close_reason),
+      .o_reset_select     (reset_select),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),

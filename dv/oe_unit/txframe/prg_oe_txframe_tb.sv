@@ -74,6 +74,7 @@ module prg_oe_txframe_tb
       .i_end             (i_end),
       .i_verdict_state   (verdict_state),
       .i_close           (i_close),
+      .i_close_now       ('0),
       .o_read_valid      (o_read_valid),
       .o_read_conn       (o_read_conn),
       .o_read_word       (o_read_word),
