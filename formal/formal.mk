@@ -56,7 +56,7 @@ formal_sim_rtl_prg_oe_rxfifo := rtl/prg_ram_1r1w.sv rtl/prg_fifo.sv rtl/prg_oe_r
 formal_sim_rtl_prg_oe_sched := rtl/prg_oe_pkg.sv rtl/prg_oe_sched.sv
 formal_sim_rtl_prg_oe_txframe_out := rtl/prg_oe_pkg.sv rtl/prg_oe_txframe_out.sv
 formal_sim_rtl_prg_oe_txin := rtl/prg_oe_pkg.sv rtl/prg_fifo.sv rtl/prg_oe_txin.sv
-formal_sim_rtl_prg_oe_conn := rtl/prg_oe_pkg.sv rtl/prg_oe_conn.sv
+formal_sim_rtl_prg_oe_conn := rtl/prg_oe_pkg.sv rtl/prg_oe_conn_timer.sv rtl/prg_oe_conn.sv
 
 define formal_sim_rule
 formal-sim-$(1):
