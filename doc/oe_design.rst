@@ -590,6 +590,16 @@ next cycle, with the reason, and every other unit acts on it:
   records of the connection.
 - prg_oe_txframe marks the connection's frames killed.
 
+The pulse comes a cycle after the close has taken effect, and the view shows
+the connection closed from that cycle too. For an ABORT and a RST close the
+cycle of the close itself is known from flops: the command registers of
+prg_oe_csr (``o_abort_select``) and the second-cycle segment registers of
+prg_oe_conn (``o_reset_select``). prg_oe_top ORs them into ``close_now``.
+prg_oe_sched grants no frame of a connection in its ``close_now`` cycle,
+because the grant event would reach the table after the close. A close by a
+failure or the end of a drain is known only in its tick, deep in the timer
+logic, so it is not masked this way.
+
 Kill and stale marks
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -598,9 +608,10 @@ A close is taken in three places, so that every cycle up to the first offer
 of the last beat is covered: the grant register while it holds the grant,
 each frame slot from its acceptance until its last beat is loaded, and the
 output stage in the cycle the last beat is first valid, where the close
-joins the forced mark through one AND-OR level of two registers. After that
-cycle the mark stays latched, so a frame whose last beat was offered before
-the close can end good. A killed frame is reported aborted and not late.
+pulse or ``close_now`` joins the forced mark through one AND-OR level from
+flops. After that cycle the mark stays latched, so a frame whose last beat
+was offered before the close can end good. A killed frame is reported
+aborted and not late.
 
 Frame ends and segment summaries carry a stale mark: a frame end when its
 connection closed after the grant, a summary when its connection closed
