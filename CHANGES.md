@@ -44,6 +44,22 @@ specification, tests and synthesis target. Its ID register reads 0x50524F01.
   register and the connection table's send sequence fields, and a bounded
   proof of the verdict queue, each with a Verilator run of its properties
   (`make formal`).
+- An owed ACK: after a frame ends with the abort mark while the connection's
+  ACK is pending, a pure ACK goes ahead of its new messages until a frame of
+  it ends good (STATE bit 14).
+- The send buffer's walks tell the scheduler exactly while a connection owes
+  resends, in place of an estimate from the connection's view, so new
+  messages go after the resends and no later.
+- `o_host_rx_tuser` marks a host receive frame's FCS mark and its cut on the
+  last beat. Host transmit frames over 95 beats are discarded and counted in
+  counter 44, TX_HOST_DISCARDS.
+- An ABORT or a peer RST stops grants and marks a frame whose last beat is
+  first offered in the very cycle the close takes effect, from flops.
+- The retransmission timers, probe requests and drain ends moved into
+  prg_oe_conn_timer.
+- The engine's tests run on coverage builds, and `make coverage` checks its
+  lines, branches and 32 cover points apart from the gate's.
+- `make pnr-oe` lays out the engine whole at 4 connections of 2,048 bytes.
 
 ## 1.0.1
 

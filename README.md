@@ -122,17 +122,20 @@ idle engine than if it waited for the gate's output.
 - Frames: Ethernet II, IPv4 and TCP headers with both checksums, payload
   realigned behind the 54-byte header, gapless MAC transmit stream with the
   next frame granted during the previous one's tail, pure ACKs and host
-  frames.
+  frames of up to 95 beats (longer ones are discarded and counted).
 - Sequence rules in one unit: a granted pointer beside snd_nxt so
   back-to-back frames of one connection carry the right numbers, rollback on
   abort, the pending-ACK clear only at a good end that carried the current
-  rcv_nxt, ACK processing and the peer's scaled window.
+  rcv_nxt, an owed ACK sent ahead of new messages after an aborted frame that
+  left the ACK pending, ACK processing and the peer's scaled window.
 - Loss recovery: a retransmission timer per connection with backoff and a
   retry limit, go-back of every sent message from snd_una to the recover
   point, fast retransmission at the third duplicate ACK, and window probes
   while the head message does not fit the peer's window. Resends are read from
   the send buffer with their first sequence numbers and never carry a
-  cancelled or unpassed speculative message.
+  cancelled or unpassed speculative message, and the send buffer tells the
+  scheduler exactly while resends are owed, so a connection's new messages go
+  after them and no later.
 - Connection lifecycle: OPEN, DRAIN and ABORT commands, peer reset by a RST at
   rcv_nxt, failure at the retry limit, and reopening with a new generation, so
   that nothing of a closed generation acts on the reopened connection. Every
@@ -141,6 +144,7 @@ idle engine than if it waited for the gate's output.
   every connection at once, separate app and host FIFOs so a stalled host
   stream never blocks exchange traffic, in-order delivery with trimming of old
   bytes, and an immediate ACK for out-of-order, old and unacceptable segments.
+  Host receive frames carry the FCS mark and a cut mark on their last beat.
   RST, SYN and FIN follow RFC 5961, and truncated, oversize and damaged frames
   have stated outcomes and counters.
 - Registers: connection setup and commands, VERDICT_LATENCY, retransmission
