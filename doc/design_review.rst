@@ -404,3 +404,103 @@ model``.
        pending ACK is clear.
      - messages_drain (fails with the old rule); unit conn
        drain_waits_for_ack; no top-level test yet
+
+Review of the owed ACK, the resend order and the host marks
+-----------------------------------------------------------
+
+The owed ACK, the host receive marks and the host transmit discard count were
+added to the engine's specification and reviewed as a plan, by a reviewer who
+read only the requirements, the plan and the changed specification, before
+their RTL was merged. The exact resend-owed flag, which implements a rule that
+already stood, was reviewed with them. The engine's closure tests and formal
+harnesses then found the last three rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A host transmit frame of 129 beats fills the 128-beat buffer without
+       its last beat. ``o_host_tx_tready`` goes low, the frame can never be
+       sent, and the port hangs, so the discard rule and the ready rule
+       cannot both hold as written.
+     - high
+     - The specification states that the ready stays high from the beat that
+       makes a frame too long, its beats are dropped and its earlier beats
+       freed. The RTL already did this.
+     - test_host.transmit_discards; unit txframe host_frames
+   * - Host transmit frames of 96 to 128 beats are sent, but the size table
+       and the scheduling bound assume 95 beats (1,514 bytes), so the bound
+       is short by up to 297 cycles.
+     - medium
+     - Host transmit frames over 95 beats are discarded and counted in
+       TX_HOST_DISCARDS.
+     - test_host.transmit_discards; test_drops.host_transmit; unit txframe
+       host_frames
+   * - A non-speculative message dropped for a gap ends with the abort mark
+       after a speculative message of the same connection was granted behind
+       it. Both end aborted while the ACK is pending, which breaks the
+       claim that at most one aborted frame lies between a pending ACK and
+       the frame that carries it.
+     - medium
+     - The claim now reads that the next frame granted after the aborted end
+       carries the acknowledgement, and frames granted before are not held.
+     - test_owed.cancelled_frames_with_peer_data and
+       cancelled_frames_beside_other_traffic; the model checks every grant
+       after an owed ACK in every test
+   * - A new message waits behind an owed ACK or behind the retransmissions
+       of its connection, so its wait is longer than the scheduling table's
+       bound for one frame.
+     - medium
+     - The bound holds for the frame a connection presents, and a new message
+       waits up to one bound for each frame ahead of it in its connection.
+     - test_recovery.new_message_after_go_back,
+       new_message_after_partly_acknowledged_go_back and
+       new_message_after_go_back_with_duplicate_acks
+   * - "A segment of the same cycle counts" needs the cycle in which a
+       segment is applied, which the specification only bounds, so a test
+       cannot tell whether a segment just before an aborted end makes the
+       ACK owed.
+     - low
+     - A segment that ends within five cycles before the aborted end may or
+       may not make the ACK owed, and either outcome is correct.
+     - test_owed.cancelled_frames_with_peer_data places segments from 14
+       cycles before to 4 after each aborted end; the model leaves the
+       window undecided
+   * - A host frame over 95 beats with the FCS mark is cut and gets the cut
+       mark only, against the sentence that gives every marked frame bit 0.
+       The counts of a marked frame dropped for room are not stated.
+     - low
+     - Bit 0 is given unless the frame is cut. A marked frame dropped for
+       room counts in RX_BAD_FCS and RX_DROP_HOST_ROOM and sets IRQ_STATUS
+       bits 2 and 3.
+     - test_host.receive_marks; unit rxpath host_marks; the drop case only
+       through the model's counters where a test drops such a frame
+   * - An ABORT takes effect in the cycle of its BVALID, but the scheduler
+       reads the table, which shows the close a cycle later. A message or
+       pure ACK of the connection is granted in the close cycle, and a frame
+       whose last beat is first offered then ends good.
+     - high
+     - The close of the current cycle (ABORT from the command registers, RST
+       from the segment's registers) masks grants and marks such a frame,
+       straight from flops. A close by failure is not in that mask (see the
+       README's known issues).
+     - test_closure.abort_at_each_message_beat; test_closure.abort_meets_segment
+       (known issue for a segment applied in the close window)
+   * - A one-cycle reset while a connection is established fires the
+       assertion that pairs a state change with a close pulse, because the
+       flop it compares against is not reset.
+     - low
+     - The flops that assertions compare against are reset with the table.
+     - the Verilator run of the connection table's formal harness with
+       one-cycle resets (a copy, not in CI); test_reset holds reset longer
+   * - A timer expiry with nothing outstanding meets a good message frame end
+       of the same connection. The specification gives both "stopped" and
+       "started".
+     - low
+     - The frame end wins and the timer is started, as the RTL does.
+     - no test reaches it; its branch is listed as not taken in the engine's
+       coverage
