@@ -321,11 +321,29 @@ connections, 4,096 bytes) unless the row says otherwise.
   shorter tests. The engine's tests now run on coverage builds, which made
   its part of `make test` 29% longer at two jobs (1,948 s against 1,507 s),
   so the next run will be longer still.
-- Two of the engine's cover points are below their minimum, so `make
-  coverage` fails on them (see the Order-entry TCP engine test plan,
-  Coverage). The engine has formal proofs of five units only, the verdict
-  queue's bounded at 13 cycles. It has not been placed or routed. Its synthesis figures have no wires, and hold is not repaired at
-  that step.
+- The engine has no routed layout. Two runs of `make pnr-oe` (the whole
+  engine at 4 connections of 2,048 bytes, 106,709 cells) stopped in detailed
+  placement after clock tree synthesis, the first on a clock buffer between
+  the macros, the second after hold repair had inserted 17,587 buffers for
+  inputs captured straight into flops and macro pins. The best figure is
+  -183.3 ps of setup at the slow corner after clock tree synthesis, on
+  `o_mac_tx_tuser` from the verdict table (see the layout notes, Order-entry
+  engine layout). Both runs were on the RTL before the owed ACK, the resend
+  flag and the host marks. There is no gate-level run of the engine.
+- The engine has formal proofs of five units only, the verdict queue's bounded
+  at 13 cycles. Three branch arms of its RTL are not taken (see the engine's
+  test plan, Coverage).
+- test_closure.abort_meets_segment is a known failure. A segment whose last
+  beat arrives one or two cycles before an ABORT of its connection takes
+  effect is not delivered, which the specification allows (a segment not yet
+  applied has no effect), but the model expects it. With the ABORT three
+  cycles after the segment, its bytes reach the app stream while the close
+  drops the table write, so rcv_nxt in the connection registers does not
+  count them.
+- A close by failure at the retry limit is decided in the timer logic and is
+  not in the close mask that ABORT and RST use, so a frame granted in the
+  failure's cycle, or one whose last beat is first offered then, is not
+  stopped or marked. This was found by reading and has no test.
 - prg_oe_conn and prg_oe_sched were written while the pipeline model was
   still being finished, and their retransmission and lifecycle logic while
   the models were being extended to those rules. The models' cases (the
@@ -337,16 +355,13 @@ connections, 4,096 bytes) unless the row says otherwise.
   backoff, FIN and probes in the pipeline model (see the protocol model
   notes).
 - A close in the cycle in which a frame's last beat is first offered reaches
-  `o_mac_tx_tuser` through a short AND-OR from the close pulse, beside the
-  verdict table's multiplexer. Every earlier close arrives as a registered
-  flag.
+  `o_mac_tx_tuser` through a short AND-OR from the close pulse and the
+  command and segment registers, beside the verdict table's multiplexer.
+  Every earlier close arrives as a registered flag.
 - The generation field is two bits. Frame ends and segments of a closed
   generation are marked stale at the close itself, so a reopen cannot be
   confused with them, but message end events carry no generation and rely on
   the message in progress being dropped in the cycle after its close.
-- A connection fed a continuous stream of speculative messages that are
-  cancelled after their grant never sends a pure ACK, because a new message
-  always comes first. No bound covers this case.
 - A cancel that arrives while a granted frame waits behind a long frame still
   sends that frame with the abort mark. The gate-in-front test saw such
   frames start 4 to 9 cycles after the cancel was known.
@@ -359,9 +374,8 @@ connections, 4,096 bytes) unless the row says otherwise.
   aborted frames of rejected orders take wire time too, so in the gate-in-front
   test the median gain fell to 2 cycles at the default size and to 6 cycles
   later at the small size.
-- Host receive frames with the FCS mark are forwarded unmarked, because the
-  host receive stream has no tuser. Host transmit frames over 128 beats are
-  discarded without a count.
+- prg_oe_csr (646 lines of logic), prg_oe_txbuf_walk (633) and prg_oe_conn
+  (609) are over the guide of about 600 lines.
 - LOCAL_MAC, LOCAL_IP and IP_CONFIG must not be written while a connection is
   established, because the checksum parts of frame headers are prepared up to
   two cycles ahead.
