@@ -20,6 +20,8 @@ BY_RULE = "not compiled by synthesis"
 ENGINE_PREFIX = "prg_oe_"
 COVER_POINTS = ROOT / "dv" / "oe" / "tb" / "prg_oe_cover.sv"
 COVER_MIN_HITS = 10  # per cover point over the merged runs, from the test plan
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+KNOWN_PREFIX = "coverage."  # a cover point below its minimum, listed with its reason
 
 # Verilator files the arms of if chains and case items partly as line points, so arms are told by their comment
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
@@ -221,10 +223,23 @@ def report(block, names, lines, branches, removed, checks):
                                            f"below {TARGET:.0f}%")
 
 
+def known_covers():
+    """Cover points listed in the known-issues file, with their reasons."""
+    known = {}
+    for line in KNOWN_ISSUES.read_text().splitlines():
+        if line.startswith(KNOWN_PREFIX):
+            name, _, reason = line.partition(" ")
+            known[name[len(KNOWN_PREFIX):]] = reason.strip()
+    return known
+
+
 def report_covers(points, errors):
     """Sums the hits of each cover point of the engine over instances and runs, and fails on a point
-    below its minimum, a point without data, or data naming a point that the source does not have."""
+    below its minimum, a point without data, or data naming a point that the source does not have.
+    A point below its minimum that the known-issues file lists is counted as a known issue instead;
+    returns how many there are."""
     names = cover_names()
+    known = known_covers()
     hits = {name: 0 for name in names}
     seen = set()
     for fields, count in points:
@@ -239,16 +254,27 @@ def report_covers(points, errors):
     print(f"\nengine cover points, at least {COVER_MIN_HITS} hits each")
     for name in names:
         mark = "" if hits[name] >= COVER_MIN_HITS and name in seen else "  below the minimum"
+        if name in known:
+            mark += "  (listed as a known issue)"
         print(f"  {hits[name]:8}  {name}{mark}")
+    stray = sorted(set(known) - set(names))
+    if stray:
+        errors.append(f"the known-issues file lists cover points that {COVER_POINTS.name} lacks: "
+                      + ", ".join(stray))
     if not names:
         errors.append(f"no cover point found in {COVER_POINTS}")
     missing = [name for name in names if name not in seen]
     if missing:
         errors.append(f"{len(missing)} cover points have no data: {', '.join(missing)}")
     rare = [name for name in names if name in seen and hits[name] < COVER_MIN_HITS]
+    listed = [name for name in rare if name in known]
+    rare = [name for name in rare if name not in known]
     if rare:
         errors.append(f"{len(rare)} cover points have fewer than {COVER_MIN_HITS} hits: "
                       + ", ".join(f"{name} ({hits[name]})" for name in rare))
+    for name in listed:
+        print(f"  known issue: {name} ({hits[name]} hits): {known[name]}")
+    return len(listed)
 
 
 def main():
@@ -269,6 +295,7 @@ def main():
         return 1
     runners = [runner for block in blocks for runner in BLOCKS[block]]
     checks = {f"{name} data": [] for name in runners}
+    known = 0
     for block in blocks:
         checks.update({f"{block} merge": [], f"{block} lines": [], f"{block} branches": []})
     checks["exclusions"] = []
@@ -323,7 +350,7 @@ def main():
             checks[f"{block} merge"].append("no coverage point of the RTL was found")
         report(block, names, lines, branches, removed, checks)
         if block == "engine":
-            report_covers(points, checks["engine cover points"])
+            known += report_covers(points, checks["engine cover points"])
     print(f"annotated sources: {build}/annotated_*")
 
     # REPORT
@@ -333,6 +360,8 @@ def main():
         for error in errors:
             print(f"  ERROR: {error}")
     failed = sum(1 for errors in checks.values() if errors)
+    if known:
+        print(f"{known} known issue{'s' if known != 1 else ''}")
     print(f"{len(checks) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
