@@ -241,9 +241,9 @@ figures of every unit in full.
 
 ### Order-entry TCP engine
 
-The test figures come from `make test-oe-unit test-adapter` and the engine's
-top-level runner on all five sets, run on this tree, on the default set (8
-connections, 4,096 bytes) unless the row says otherwise.
+The test, coverage and formal figures come from the latest `.ci/run` on this
+tree, on the default set (8 connections, 4,096 bytes) unless the row says
+otherwise.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -256,12 +256,18 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
 | Protocol models | no error, each run under five minutes | 9 runs (messages: transmit, receive, lifecycle, drain; pipeline: transmit, receive, retransmit, lifecycle, lifecycle with receive), 0.25 to 4.5 million states each, no error, 20 to 223 s each | `make model` |
-| Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
-| Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
-| Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
+| Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,818 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 20 peer resets): 3,238 retransmission frames, 413 fast retransmissions, 302 timeouts and 97 window probes, all runs equal to the model | `make test` |
+| Late verdicts | frame aborted, message kept, counted | 2,083 frames aborted for a late verdict over the tests that print counters, 1,089 messages sent again after a pass and 994 discarded after a cancel | `make test` |
+| Owed ACK, speculative messages cancelled after their grant with peer data arriving | the next frame granted after an aborted frame carries the ACK | 60 aborted frames alone and 70 beside other traffic that owed an ACK, each answered; longest answer to a segment 99 cycles (bound 1,080) | `make test` |
+| New message after a go-back | after the resends before it, within the scheduling bound | 10 cycles after the last resend's first beat (bound 1,018), also with part of the go-back acknowledged and with duplicate ACKs | `make test` |
+| Unit and top-level tests, five parameter sets | all pass | 406 passed, 0 failed, 2 known issues: 120 unit runs (dv/oe_unit), 282 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); test_closure.abort_meets_segment is a known failure on small and default | `make test` |
+| RTL line coverage | 90% | 99.9% (2,336 of 2,338, two elaboration-only lines excluded) | `make coverage` |
+| RTL branch coverage | 90% | 99.6% (788 of 791) | `make coverage` |
+| Cover points (requests that meet, corner cases) | at least 10 hits each | 29 of 32 at 10 or more; cover_expiry_meets_ack (5), cover_close_meets_message (9) and cover_command_meets_segment (8) below, listed as known issues | `make coverage` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files. After the CI time-outs the five connsched rows (OE09, OE10, OE11, OE24, OE25) ran again with the 900 s limit: 5 killed in 1,097 s with five jobs | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within a `make formal-pieces` run of both blocks that passed 36 of 36 pieces in 5 minutes 16 seconds with two jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
-| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
+| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 184 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
+| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires; not run again on the RTL with the owed ACK, the resend flag, the host marks and the close fixes | `make synth-oe` |
+| Setup and hold slack after route, both corners | 0 ps or more | no routed layout: two runs at 4 connections of 2,048 bytes (106,709 cells) stopped in detailed placement after clock tree synthesis; best figure -183.3 ps setup at the slow corner after clock tree synthesis on `o_mac_tx_tuser` (placement parasitics), on the RTL before the owed ACK and the host marks | `make pnr-oe` |
 | Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
 ## Known issues
