@@ -804,8 +804,8 @@ starts at the end register, keeps +1,644.8 ps.
 
 A run on the RTL with the owed ACK, the resend-owed flag, the host receive
 marks and the close of the current cycle gave +385.8 ps, again on the abort
-mark, with 135,990 cells and 17,212 flops. The close term added one OR from
-flops in front of the forced mark, beside the verdict multiplexer.
+mark, with 135,990 cells and 17,212 flops. We did not trace the 60.6 ps
+lost on that path.
 
 These figures have no wires and no clock tree, and hold is not repaired at
 this step. Apart from the abort mark, the tightest paths start at
