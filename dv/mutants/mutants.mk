@@ -1,10 +1,10 @@
 # MUTANTS
 # Each mutant build runs make -j2, but its Verilator step, link and test are single-threaded.
 MUTANT_JOBS ?= 8
-# Wall-clock limit of one mutant. The engine's connsched bench builds six models and runs 69
-# tests, which took up to about 330 s per mutant on a loaded machine, so the limit leaves room
-# for more load. A time-out is an error, never a kill.
-MUTANT_TIMEOUT ?= 900
+# Wall-clock limit of one mutant. The engine's connsched bench builds six models and runs 78
+# tests, and with eight mutant jobs on an 8-core machine it ran past 900 s, its unmutated baseline
+# too, so the limit leaves room for that load. A time-out is an error, never a kill.
+MUTANT_TIMEOUT ?= 2400
 
 .PHONY: mutants
 
