@@ -200,16 +200,17 @@ checksums from it as an independent implementation).
 
 ## Measured results
 
-The figures below come from runs on this tree. The latest `.ci/run` was on a
-clean clone with an empty HOME, with TEST_JOBS=4, FORMAL_JOBS=2 and
-MUTANT_JOBS=3, on an 8-core machine that also ran a layout for its first
-twenty minutes and the protocol models during its mutant step. Every test,
-coverage and formal check passed. Five engine mutant rows, all tested with
-the connsched bench, hit the mutant runner's wall-clock limit of 420 s and
-counted as errors (a time-out is never a kill). The limit is now 900 s, and
-those five rows were run again with it (see the engine's mutant row). The
-gate's rows marked 1.0 are from the 1.0 release run and were not measured
-again.
+The figures below come from runs on this tree. The latest `.ci/run` ran on a
+clean clone with an empty HOME and its default jobs (TEST_JOBS=8,
+FORMAL_JOBS=4, MUTANT_JOBS=8) on an 8-core machine. lint, elab, test and
+formal passed. Its coverage step failed on three engine cover points below
+their minimum, which are now listed as known issues (the check, run again on
+that run's data, passed with three known issues). Its mutant step lost five
+engine rows tested with the connsched bench, whose runs and unmutated
+baseline hit the 900 s wall-clock limit under eight jobs (a time-out is never
+a kill). The limit is now 2,400 s, and those five rows were run again with
+it (see the engine's mutant row). The gate's rows marked 1.0 are from the
+1.0 release run and were not measured again.
 
 ### Pre-trade risk gate
 
@@ -224,9 +225,9 @@ again.
 | RTL line coverage | 90% | 100.0% (1209 of 1209, two elaboration-only lines excluded) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (457 of 457) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 21 of 21 pieces in the latest `.ci/run` | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 36 of 36 pieces of both blocks in the latest `.ci/run` | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 583 passed, 5 failed (the five mutant time-outs above), no known issue, in 67 minutes (4,038 s), of which 46 minutes (2,756 s) were the 89 mutant rows at three jobs | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 652 passed, 6 failed (the coverage check and the five mutant time-outs above), 2 known issues, in 65 minutes (3,928 s), of which 32 minutes (1,914 s) were the 89 mutant rows at eight jobs and 29 minutes (1,756 s) `make test` | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -320,13 +321,12 @@ otherwise.
 
 ### Order-entry TCP engine
 
-- The latest `.ci/run` took 67 minutes, over the aim of 30 and the limit of
-  60 that this README sets for both blocks. The 89 mutant rows took 46 of
-  them at three jobs on a shared machine; the engine's rows tested with the
-  connsched bench each need five to six minutes. The rows were not moved to
-  shorter tests. The engine's tests now run on coverage builds, which made
-  its part of `make test` 29% longer at two jobs (1,948 s against 1,507 s),
-  so the next run will be longer still.
+- The latest `.ci/run` took 65 minutes, over the aim of 30 and the limit of
+  60 that this README sets for both blocks: 29 minutes of `make test`, now
+  with the engine's tests on coverage builds, and 32 minutes of mutants at
+  eight jobs. With the mutant limit raised to 2,400 s the next run will be
+  longer, because the five connsched rows then run to their end. The rows
+  were not moved to shorter tests.
 - The engine has no routed layout. Two runs of `make pnr-oe` (the whole
   engine at 4 connections of 2,048 bytes, 106,709 cells) stopped in detailed
   placement after clock tree synthesis, the first on a clock buffer between
