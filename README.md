@@ -265,7 +265,7 @@ otherwise.
 | RTL line coverage | 90% | 99.9% (2,336 of 2,338, two elaboration-only lines excluded) | `make coverage` |
 | RTL branch coverage | 90% | 99.6% (788 of 791) | `make coverage` |
 | Cover points (requests that meet, corner cases) | at least 10 hits each | 29 of 32 at 10 or more; cover_expiry_meets_ack (5), cover_close_meets_message (9) and cover_command_meets_segment (8) below, listed as known issues | `make coverage` |
-| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files. After the CI time-outs the five connsched rows (OE09, OE10, OE11, OE24, OE25) ran again with the 900 s limit: 5 killed in 1,097 s with five jobs | `make mutants` |
+| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). In the latest `.ci/run` 23 were killed, OE05 and OE07 survived as waived, and the five connsched rows (OE09, OE10, OE11, OE24, OE25) hit the 900 s limit; run again alone with the 2,400 s limit, six jobs: 5 killed in 798 s. Every row still finds its line in the current RTL | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 184 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +385.8 ps after synthesis (on `o_mac_tx_tuser`, through the abort-mark multiplexer), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Setup and hold slack after route, both corners | 0 ps or more | no routed layout: two runs at 4 connections of 2,048 bytes (106,709 cells) stopped in detailed placement after clock tree synthesis; best figure -183.3 ps setup at the slow corner after clock tree synthesis on `o_mac_tx_tuser` (placement parasitics), on the RTL before the owed ACK and the host marks | `make pnr-oe` |
