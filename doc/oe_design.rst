@@ -27,13 +27,14 @@ takes no message.
        order queue
    * - prg_oe_txbuf
      - send buffer, descriptor rings, head register per connection, payload
-       reads, retransmission walks, release on acknowledgement with its hold,
-       room, empty flag, discard counts at a close
+       reads, retransmission walks and their resend-owed flags, release on
+       acknowledgement with its hold, room, empty flag, discard counts at a
+       close
      - payload, descriptor and length RAMs, ring pointers, walk registers
    * - prg_oe_sched
      - eligibility of each frame kind, arbitration, grant register and its
-       kill mark, head discards, rollback, unresolved-frame tracking, resends
-       owed, window room
+       kill mark, head discards, rollback, unresolved-frame tracking, owed
+       ACKs, window room
      - grant register, per-connection wait flags
    * - prg_oe_txframe, with prg_oe_txframe_csum, _host and _out
      - two frame slots, header beats and checksums, payload realignment, host
@@ -47,7 +48,7 @@ takes no message.
    * - prg_oe_rxout
      - decision queue, range delivery with trim, both output streams
      - decision queue, output FIFOs
-   * - prg_oe_conn
+   * - prg_oe_conn, with prg_oe_conn_timer
      - connection states and commands, ACK and window processing, duplicate
        ACKs, RST, SYN and FIN, delivery decisions, retransmission timers,
        go-back and fast retransmission starts, probes
@@ -230,7 +231,9 @@ Host frames are buffered whole in prg_oe_txframe_host (128 words of data
 and tkeep, at most 8 frames). A frame longer than the buffer gives its words
 back at the first beat that does not fit, by moving the write pointer back
 to the last commit, and tready stays high so that the rest of it is taken
-and discarded up to tlast. Committed words are read ahead into a
+and discarded up to tlast. A register marks the cycle after the last beat
+of such a frame, and prg_oe_txframe passes it with the frame events to the
+TX_HOST_DISCARDS counter. Committed words are read ahead into a
 three-word stage, so a host frame starts two cycles after it is taken like
 any other frame.
 
@@ -270,6 +273,10 @@ arbitrated at most every third cycle.
 A pure ACK further waits until no frame of its connection is between grant
 and frame end (``flight_r``). Each such frame carries an acknowledgement,
 and a second ACK of the same number would count at the peer as a duplicate.
+An owed ACK is such a pure ACK, requested ahead of new messages and probes.
+It is granted once ``flight_r`` is zero, and the view shows it cleared in the
+same cycle as ``flight_r`` drops after its good end, so it is never granted
+twice for one debt.
 
 A head whose frame was aborted for a late verdict is offered again only after
 a pass (``retry_held``), because a second speculative frame would most likely
@@ -286,11 +293,16 @@ A live connection presents one frame kind at a time, in this order:
 
 - a retransmission, when the send buffer shows a retransmission head of the
   live generation and no frame is unresolved;
+- an owed ACK, as a pure ACK frame, when the connection table shows the ACK
+  owed and no frame of the connection is in flight;
 - a new message, when it is not held, its head is valid, current and due,
   not cancelled or dropped, and the window room holds it;
 - a window probe, when the connection table requests one;
 - a pure ACK, when the pending ACK is set and no frame of the connection is
   in flight.
+
+While the send buffer flags resends owed for the connection, only a
+retransmission is presented.
 
 The window room is snd_una + snd_wnd - snd_gnt, registered from the view, so
 the check in the arbitration cycle is one small compare. The arbiter sees a
@@ -371,15 +383,18 @@ Retransmission
 Timer
 ~~~~~
 
-prg_oe_conn keeps per connection a 16-bit tick count, a running flag, a 4-bit
-backoff and a 4-bit retry count. The tick of connection c is the cycle in
-which TIME[7:0] equals c, so exactly one connection can tick in a cycle. Its
-fields are selected once, through a one-hot AND-OR, and the expiry is decided
-from them. A timer expires in its tick while running with one tick left. The
-timeout of every backoff step (RETRANSMIT_TIMEOUT shifted left by the step,
-0 taken as 1, saturated at 65,535) is held in sixteen registers, so a timer
-load is one multiplexer. A new setting reaches them one cycle after it is
-written.
+prg_oe_conn_timer, which sits inside prg_oe_conn, keeps per connection a
+16-bit tick count, a running flag, a 4-bit backoff and a 4-bit retry count,
+together with the probe request. It also decides the end of a drain, because
+that is taken in the same tick. prg_oe_conn gives it the events of the cycle
+and acts on the expiries, failures and drain ends it reports. The tick of
+connection c is the cycle in which TIME[7:0] equals c, so exactly one
+connection can tick in a cycle. Its fields are selected once, through a
+one-hot AND-OR, and the expiry is decided from them. A timer expires in its
+tick while running with one tick left. The timeout of every backoff step
+(RETRANSMIT_TIMEOUT shifted left by the step, 0 taken as 1, saturated at
+65,535) is held in sixteen registers, so a timer load is one multiplexer. A
+new setting reaches them one cycle after it is written.
 
 The timer follows the first of these that applies in a cycle:
 
@@ -458,6 +473,8 @@ turns.
      - the message is presented as the retransmission head until its grant
        event takes it or snd_una covers it, and the cursor then moves on
 
+A walk in any state stops when snd_una reaches the limit.
+
 The descriptor holds no sequence number, so the walk carries the number of
 the message at its cursor and adds the length of every message it passes.
 Every message below the limit has ended good, so its descriptor is written
@@ -484,14 +501,32 @@ Scheduling
 A retransmission goes ahead of every other frame of its connection. The
 retransmission head is refreshed through the descriptor RAM after a take, so
 prg_oe_sched ignores it in the grant-event cycle and the two after it. The
-send buffer shows no head between the messages of a walk and for a few
-cycles after its start, so the scheduler also holds the connection's other
-frames while the view says resends are still owed:
+walk shows no head between its messages and for a few cycles after its
+start, so the head alone cannot tell whether resends are still owed.
 
-- from a go-back start, seen as a higher retry count, until the last resend
-  granted reaches the recover point or the go-back flag clears;
-- from a fast retransmission start, seen as a third duplicate ACK outside a
-  go-back, until its resend is taken or the count is cleared.
+Each walk therefore keeps a flag, ``owed_r``, and ``o_resend_owed`` is the
+OR of the flag and the start input, so the scheduler holds the connection's
+other frames from the cycle the start reaches the send buffer, the same
+cycle in which the view first shows the go-back or the third duplicate ACK.
+The flag clears in the cycle after any of these:
+
+- the walk passes a message whose end is at or past the limit, because a
+  grant event takes it or snd_una covers it;
+- the walk goes idle, because snd_una reaches the limit, or the walk stops at
+  the send pointer, the message in progress, a restored head or a dropped
+  message;
+- the connection opens or closes.
+
+The messages below the limit are contiguous in sequence space, so covering
+them all moves snd_una to the limit. The limit compare and the end compare
+each take one 32-bit subtract from registers, and the flag is a register, so
+nothing is added to the arbitration path. A walk that shows a head always
+has its flag set (``shown_while_owed``).
+
+A fast retransmission's limit is snd_una + 1, so any ACK that advances snd_una
+stops its walk, also one that ends inside the message. A go-back walk sees no
+change from that stop, because every message below the recover point is
+covered once snd_una reaches it.
 
 A retransmission frame carries the sequence number of the message's first
 send, the current rcv_nxt and the payload sum from the descriptor. It is
@@ -541,9 +576,9 @@ are decided in the connection's tick. A drain ends in the first tick in which
 the send buffer reports empty, the pending ACK is clear and no segment of the
 same cycle sets it, so the peer's last bytes are acknowledged first. When two closes meet in one cycle the command
 goes first, then the segment, then the tick. The close clears the pending ACK,
-FIN received, the go-back flag, the probe request and the duplicate count,
-and stops the timer. ``o_close`` is a one-cycle pulse in the next cycle, with
-the reason, and every other unit acts on it:
+the ACK owed, FIN received, the go-back flag, the probe request and the
+duplicate count, and stops the timer. ``o_close`` is a one-cycle pulse in the
+next cycle, with the reason, and every other unit acts on it:
 
 - prg_oe_txin drops a message in progress (MSG_DROP_CONN) and discards its
   beats up to its last, and marks the connection's verdict entries done.
@@ -555,6 +590,16 @@ the reason, and every other unit acts on it:
   records of the connection.
 - prg_oe_txframe marks the connection's frames killed.
 
+The pulse comes a cycle after the close has taken effect, and the view shows
+the connection closed from that cycle too. For an ABORT and a RST close the
+cycle of the close itself is known from flops: the command registers of
+prg_oe_csr (``o_abort_select``) and the second-cycle segment registers of
+prg_oe_conn (``o_reset_select``). prg_oe_top ORs them into ``close_now``.
+prg_oe_sched grants no frame of a connection in its ``close_now`` cycle,
+because the grant event would reach the table after the close. A close by a
+failure or the end of a drain is known only in its tick, deep in the timer
+logic, so it is not masked this way.
+
 Kill and stale marks
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -563,9 +608,10 @@ A close is taken in three places, so that every cycle up to the first offer
 of the last beat is covered: the grant register while it holds the grant,
 each frame slot from its acceptance until its last beat is loaded, and the
 output stage in the cycle the last beat is first valid, where the close
-joins the forced mark through one AND-OR level of two registers. After that
-cycle the mark stays latched, so a frame whose last beat was offered before
-the close can end good. A killed frame is reported aborted and not late.
+pulse or ``close_now`` joins the forced mark through one AND-OR level from
+flops. After that cycle the mark stays latched, so a frame whose last beat
+was offered before the close can end good. A killed frame is reported
+aborted and not late.
 
 Frame ends and segment summaries carry a stale mark: a frame end when its
 connection closed after the grant, a summary when its connection closed
@@ -646,14 +692,20 @@ write to an empty FIFO bypasses.
   Payload word j is bytes 6 to 15 of beat 3 + j and bytes 0 to 5 of beat
   4 + j, and a beat that completes two words writes the second in the next
   cycle, which the next frame leaves free.
-- Host FIFO, 128 words of data, tkeep and last. A frame is written from
-  its first beat if at most 33 words are used then. A frame that is not a
-  segment is committed at beat 2 and then beat by beat, so the host stream
-  starts before the frame ends. A segment's three beats are rewound in the
-  cycle after beat 2. A frame is cut after 95 words.
+- Host FIFO, 128 words of data, tkeep, last and the two receive marks. A
+  frame is written from its first beat if at most 33 words are used then. A
+  frame that is not a segment is committed at beat 2 and then beat by beat,
+  so the host stream starts before the frame ends. A segment's three beats
+  are rewound in the cycle after beat 2. A frame is cut after 95 words.
 
 The two FIFOs are independent, so a stalled host stream does not hold up
 segments.
+
+The receive marks are written with the host word they belong to and leave
+as ``o_host_rx_tuser``, so they stay with their beat through the cut-through
+path. The last word takes the FCS mark from the MAC's tuser on that beat. A
+cut frame's 95th word takes the cut mark alone, because its FCS mark comes
+with a later beat that is never written.
 
 Summary, decision and output
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -719,6 +771,9 @@ second cycle reads them again.
      - set by a segment that must be answered and by a challenge ACK,
        cleared by a good frame end that carried the current rcv_nxt (a set
        wins over a clear) and by a close
+   * - ACK owed
+     - set by a frame end with the abort mark while the pending ACK is set
+       after that cycle, cleared by any good frame end, a close or OPEN
    * - FIN received
      - an in-order FIN
    * - duplicate count, go-back flag, recover point
@@ -744,12 +799,12 @@ Registers
 
 prg_oe_csr performs a write when its address and data are both held, and
 answers in the next cycle. Commands are described under Connection
-lifecycle. The 44 counters saturate. Most step by one, and MSG_ACKED and the
+lifecycle. The 45 counters saturate. Most step by one, and MSG_ACKED and the
 three discard counters step by the count the send buffer reports in the
 cycle. The 16-bit TIME counter is also the time base of the due times and of
 the timer ticks. The STATE, TIMER and RETRANSMIT_LIMITS words are built from
 the field positions in prg_oe_pkg, with the probe-wanted flag in STATE
-bit 11.
+bit 11 and the ACK owed in bit 14.
 
 Memories
 --------
@@ -782,7 +837,7 @@ tiles.
      - 256 x 134
      - 6
    * - host receive FIFO (rxparse)
-     - 128 x 145
+     - 128 x 147
      - 3
 
 The descriptor holds the word offset (log2(SEND_BUFFER / 16) bits), length,
@@ -908,6 +963,10 @@ hold the rules that the ports show least directly:
    * - txframe
      - ``killed_slot_stays_killed``, ``host_frame_never_killed``
      - a kill is never undone, and host frames are never killed
+   * - txframe_host
+     - ``discard_gives_words_back``, ``frame_within_buffer``
+     - a frame over the buffer leaves no words behind when it ends, and no
+       frame holds more than 128 words
    * - txframe_out
      - ``no_gap_inside_frame``, ``mark_only_on_last_beat``
      - the MAC stream rules
@@ -927,6 +986,10 @@ hold the rules that the ports show least directly:
    * - rxout
      - ``range_inside_segment``
      - a decided range ends inside its segment's stored bytes
+   * - rxout
+     - ``host_marks_only_on_last_beat``, ``host_cut_frame_without_fcs_mark``
+     - the host receive marks appear on last beats only, and a cut frame
+       never carries the FCS mark
    * - csr
      - ``counter_steps_by_its_count``, ``drain_discards_nothing``
      - each counter adds its step and saturates, and the end of a drain

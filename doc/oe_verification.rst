@@ -7,9 +7,10 @@ engine interface specification and not from the RTL, so expected values come
 from the model or from the peer's independent computation. Verilator runs the
 RTL with its assertions enabled and cocotb drives it, with cocotbext-axi for
 the streams and the AXI4-Lite port. Four benches test the hardest units
-separately, and the connection table also has a bench of its own. The
-protocol models of the engine are checked with rumur outside CI, and each of
-their counterexamples has a test.
+separately, and the connection table also has a bench of its own. SymbiYosys
+proves properties of five units at small sizes. The protocol models of the
+engine are checked with rumur outside CI, and each of their counterexamples
+has a test.
 
 Checks and where they live
 --------------------------
@@ -35,11 +36,24 @@ tests:
 - The model keeps each connection's timer by its ticks. Each retransmission
   must answer an expiry or a third duplicate ACK that came before its grant,
   carry a message that ended good and is not yet covered, keep message order
-  within a go-back, and come ahead of every new message granted after the
-  request. Each probe must answer an expiry with a probe wanted.
+  within a go-back, and come ahead of every new message, pure ACK and probe
+  granted after the request. Each probe must answer an expiry with a probe
+  wanted.
+- A connection owes an ACK from the end of an aborted frame of it while its
+  pending ACK is set, up to the next good end of any frame of it or its close.
+  A new message or probe of that connection granted surely after the aborted
+  frame's end, while the ACK is owed, is an error. STATE bit 14 follows the
+  owed ACK, and it is left out of the compare when a segment met the aborted
+  frame's end within ``RX_LAG``.
 - Each received frame is classified, RST, SYN and FIN are applied, and each
   app packet and host frame is compared byte for byte with the model's
-  expected one.
+  expected one. The last beat of a host frame must carry
+  ``o_host_rx_tuser`` bit 0 for the FCS mark, or bit 1 alone for a frame cut
+  after 95 beats, and the monitor reports the port nonzero on any other beat.
+  A cut frame may leave the host stream before its input frame has ended, so
+  it is matched when that frame's last beat arrives. A design without the port
+  fails every test at its start.
+- Each host transmit frame over 128 beats counts in TX_HOST_DISCARDS.
 - Each register write response and read value matches the model, and so do
   the counters, IRQ_STATUS, STATE, TIMER and RECOVER read at quiet points.
 - At the end of a test each accepted message has exactly one end
@@ -58,10 +72,11 @@ and settles the state at the next event that decides it. It reports a
 testbench error if a frame's room is not decided by its bounds, so the
 stimulus keeps room decidable.
 
-The model has 79 self-tests of cases worked by hand from the specification
+The model has 102 self-tests of cases worked by hand from the specification
 (dv/oe/model/test_model.py), among them the timer, go-back, fast
-retransmission, probes, RST, SYN and FIN, receive errors and the lifecycle.
-dv/oe/run.py runs them before the simulations.
+retransmission, probes, RST, SYN and FIN, receive errors, the lifecycle, the
+owed ACK and the host receive marks. dv/oe/run.py runs them before the
+simulations.
 
 Peer
 ~~~~
@@ -366,6 +381,20 @@ Retransmission and impairments
      - a go-back over ordinary, passed, cancelled and waiting speculative
        messages
      - only the ordinary and passed ones are resent
+   * - test_recovery.new_message_after_go_back
+     - four messages lost, the peer's ACKs held, a new message queued at the
+       first resend
+     - the four resends in order, then the new message within the scheduling
+       bound of the last resend's first beat, with no advancing ACK and no
+       second expiry before it
+   * - test_recovery.new_message_after_partly_acknowledged_go_back
+     - as above, the peer holding the first three, whose ACK arrives while the
+       first resend is on the wire
+     - the third message at least skipped, the fourth resent, then the new
+       message within the bound, with no further ACK or expiry
+   * - test_recovery.new_message_after_go_back_with_duplicate_acks
+     - as above, with three copies of the peer's ACK following it
+     - as above, and no fast retransmission
    * - test_impair (nine tests with one impairment each)
      - 300 to 600 messages on four connections, 40% speculative, random
        backpressure, with one of: engine frames lost, peer segments lost,
@@ -455,6 +484,62 @@ Lifecycle, receive errors and corners
        taken in the first cycle, an ABORT of a connection closed by reset
        refused
 
+Owed ACK and host streams
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In test_owed a driver gives each speculative message of connection 0 a cancel
+at the second beat of its frame, so every such frame is granted before its
+verdict and ends with the abort mark. The tests take a segment as owed when
+its last beat came at least 5 cycles before the aborted frame's end, which is
+the specification's bound for a segment's effect to reach the scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - test_owed.cancelled_frames_with_peer_data
+     - 160 speculative messages of 16 to 256 bytes, the next one arriving
+       while the previous frame is on the wire, and peer data segments whose
+       last beats fall from 14 cycles before to 4 after each aborted frame's
+       end
+     - 160 cancelled and aborted, no late verdict, each aborted frame that owed
+       an ACK followed by a good frame carrying it, at least 20 such frames and
+       10 segments within a cycle of an aborted frame's end, every segment
+       answered within the E2 bound
+   * - test_owed.cancelled_frames_beside_other_traffic
+     - as above, with connections 1 to 3 sending ordinary messages, host
+       frames waiting to take turns, and MAC stalls of up to 14 cycles after
+       the aborted frames, so that the next message is eligible when the
+       connection is served again
+     - as above
+   * - test_owed.owed_ack_in_state_and_after_close
+     - a segment during a cancelled 256-byte frame, the MAC stalled after it,
+       then ABORT and OPEN with the same setup before the stall ends
+     - STATE bits 8 and 14 set while the ACK is owed and clear after the ABORT
+       and the OPEN, a held pure ACK, if any, ends with the abort mark, the new
+       generation sends its message and no pure ACK
+   * - test_owed.retransmission_ahead_of_owed_ack
+     - a lost message, and a 256-byte speculative frame granted before the
+       expiry and cancelled after it, with a segment and a new message arriving
+       during the frame
+     - the retransmission comes first and carries the acknowledgement, then the
+       new message, and no pure ACK follows
+   * - test_host.receive_marks
+     - host frames of 60 to 2,000 bytes with and without the FCS mark, 16
+       bursts of three short frames back to back with the host stream stalled,
+       and cut frames followed at once by a short frame
+     - at least 15 frames with each mark and 8 cut, no host room drop,
+       RX_OVERSIZE equal to the frames sent over 95 beats
+   * - test_host.transmit_discards
+     - 13 host frames of 17 to 3,000 bytes, 6 of them over 128 beats, with
+       messages between, sent three times: back to back, with host gaps, and
+       with MAC stalls
+     - TX_HOST_DISCARDS equal to the frames over 128 beats, every other host
+       frame sent
+
 Review findings and targets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -491,6 +576,15 @@ findings), and test_targets one per target (see Targets).
    * - test_rxerrors
      - small, default
      - 900 s
+   * - test_closure
+     - small, default
+     - 600 s
+   * - test_owed
+     - small, default, wide
+     - 600 s
+   * - test_host
+     - small, default
+     - 600 s
 
 Corner cases
 ------------
@@ -560,6 +654,17 @@ Each corner case of this plan is covered by the tests below.
        test_rxerrors.fin_rows
    * - a gap inside a message, before its last beat included
      - test_drops.message_drops
+   * - a segment that ends as an aborted frame ends, and an owed ACK against
+       a retransmission and against a close
+     - test_owed.cancelled_frames_with_peer_data,
+       test_owed.retransmission_ahead_of_owed_ack,
+       test_owed.owed_ack_in_state_and_after_close
+   * - a new message during a go-back, also when an ACK covers part of it
+     - test_recovery.new_message_after_go_back,
+       test_recovery.new_message_after_partly_acknowledged_go_back
+   * - host receive frames with the FCS mark and cut after 95 beats, host
+       transmit frames over 128 beats
+     - test_host.receive_marks, test_host.transmit_discards
    * - reset in mid-traffic, during recovery and closes, and every port in
        the first cycle after it
      - test_reset.reset_in_mid_traffic,
@@ -674,6 +779,246 @@ Each counterexample the models found is meant to become a test:
      - messages_drain
      - conn drain_waits_for_ack; no top-level test yet
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of five engine units with SymbiYosys,
+beside the gate's proofs. Each unit sits alone in a harness in formal/ with
+free inputs, and the harness keeps a small model of what the unit owes:
+verdicts falling due, committed words, frames that are not yet resolved.
+Every property is written twice, as an immediate assertion for the proof and
+as concurrent SVA, and a Verilator run of the same harness checks the SVA
+form under random traffic on a fixed seed. The RTL files are not changed.
+Where a property needs the unit's own state (the verdict queue's slots, the
+message input state, the scheduler's requests and loads, the connection
+table's second segment stage), the harness reads it by its hierarchical
+path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 12 12 12
+
+   * - Unit
+     - Properties
+     - Size
+     - Engine and depth
+     - Run time
+   * - prg_oe_rxfifo
+     - the used count equals the model's; only committed words are valid at
+       the output; a committed word is valid at the output within 2 cycles;
+       a tracked word leaves once, in write order and with its data, unless a
+       rewind drops it before its commit
+     - WORDS 4, WIDTH 4
+     - abc pdr, unbounded
+     - 18 s
+   * - prg_oe_sched
+     - at most one connection loaded per cycle; a new grant goes only to a
+       connection that was live and not closing in its load cycle; no grant
+       of any kind to a connection while its speculative message frame,
+       granted before its pass, has not ended, or while a message granted
+       before its end event has not seen that event; a held grant keeps every
+       field but the killed bit, which only rises; one grant event per new
+       grant with its kind, connection and length; a connection that asks for
+       a frame in every cycle is granted after at most 7 grants to others,
+       host frames included
+     - CONNECTIONS 4
+     - abc pdr, unbounded
+     - 8 s
+   * - prg_oe_txframe_out
+     - the abort mark only on a last beat; no gap after a beat that is not
+       the last; a stalled beat is held; the mark equals the verdict table
+       and a close of the frame's connection as they stand in the cycle the
+       last beat is first valid, and is held from then on; exactly one
+       frame-end report per last beat, in the next cycle, with the frame's
+       fields, good exactly when unmarked, late when the verdict was still
+       waiting at the first offer, and stale after a close of its connection
+     - CONNECTIONS 4
+     - abc pdr, unbounded
+     - 1 s
+   * - prg_oe_txin
+     - every speculative first beat takes a free entry, a dropped message's
+       included; one waiting entry and one queue slot per verdict owed, and
+       ``o_verdict_ready`` high exactly while a verdict is owed; the waiting
+       entries are exactly the queued ones, each queued once; the entry of a
+       tracked message keeps its connection and generation, waits until the
+       verdict that is its own by position, then holds that verdict until it
+       is freed, and is not taken again before
+     - CONNECTIONS 4, the package's 32 verdict entries
+     - abc bmc3, bounded at 13 cycles
+     - 57 s
+   * - prg_oe_conn
+     - while connection 0 is live, snd_nxt is no further from snd_una than
+       snd_gnt is, and snd_gnt no further than the largest send buffer
+       (16,384 bytes), all modulo 2^32; the ACK of a segment in its second
+       cycle lies above snd_una and at or below snd_nxt; that stage follows a
+       summary
+     - CONNECTIONS 4, events of connection 0
+     - smtbmc yices, k-induction at depth 3
+     - 44 s
+
+Run times are wall clock on one core of the shared machine, from a run of
+``make formal-pieces`` with two jobs that passed all 36 pieces of both
+blocks (25 SymbiYosys tasks and 11 Verilator runs) in 5 minutes 16 seconds.
+An earlier run gave 65 s for the verdict queue proof. Every unit also has a
+cover task (smtbmc with yices) that must reach its listed states: a tracked
+word leaving a full FIFO and one leaving after a rewind, a tracked verdict
+right after another one and a passed entry being freed, a grant after a wait
+of exactly 7 others and grants after a speculative frame end and after a
+message end, a good speculative frame after a stalled last beat and a marked
+one taken at its first offer, and an advancing ACK in the cycle of a good
+frame end.
+
+The verdict queue proof is bounded. That no verdict is lost rests on the fact
+that a full queue leaves no free entry, which is a counting argument over 32
+distinct entries. With k-induction (smtbmc with yices) the proof timed out
+after 10 minutes at depth 3 and made no progress in shorter runs at depths 1
+and 2, and two abc pdr runs were stopped after about 10 minutes each, with
+and without the queue invariants. We bounded the proof at 13 cycles after reset, which runs
+in about a minute. Thirteen cycles hold at most 12 first beats, so the queue
+never fills within the bound. The Verilator run covers the full queue (see
+below), and its SVA includes the invariants of the queue.
+
+The harnesses assume only what the neighbouring units guarantee:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Assumptions
+   * - prg_oe_rxfifo
+     - a write only with room, a rewind without a write or commit, a pop only
+       while valid
+   * - prg_oe_sched
+     - a close only in the cycle the connection's view stops being live, and
+       no frame end names the descriptor of the message held in the grant
+       register; heads, retransmission heads, views, verdicts, message ends,
+       frame ends, host requests and the grant ready are otherwise free
+   * - prg_oe_txframe_out
+     - the builder offers a beat in every cycle of a frame once its first
+       beat is taken, and the kill select names at most one connection
+   * - prg_oe_txin
+     - none after reset
+   * - prg_oe_conn
+     - events name connection 0 only; a summary at most every other cycle;
+       OPEN only while not live, DRAIN only while established, ABORT only
+       while live; a grant only while live, of 1 to 256 bytes, and only while
+       the granted bytes stay within the largest send buffer; the bytes that
+       a frame end and a rollback of one cycle give back or send are at most
+       the granted bytes not yet sent; segment fields, timer settings, time
+       base and heads are otherwise free
+
+We checked that each harness fails on small faults, by proving copies of the
+RTL with one line changed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Unit
+     - Fault
+     - Failing property
+   * - prg_oe_rxfifo
+     - a commit leaves out the word written in its own cycle
+     - tracked_word_in_order
+   * - prg_oe_rxfifo
+     - a rewind keeps the words written since the last commit
+     - used_matches_model, tracked_word_in_order
+   * - prg_oe_sched
+     - a retransmission request ignores an unresolved frame
+     - grant_only_when_resolved
+   * - prg_oe_sched
+     - the host turn is always set
+     - none, because the next load after a host grant still sees that grant
+       in the register, which keeps the host out, so the bound holds
+   * - prg_oe_txframe_out
+     - the late flag is not cleared when a new beat is loaded
+     - report_matches_frame
+   * - prg_oe_txframe_out
+     - a close at the first offer no longer marks the frame
+     - mark_follows_verdict_at_first_offer
+   * - prg_oe_txframe_out
+     - the frame-end report is held high
+     - one_report_per_frame
+   * - prg_oe_txin
+     - the waiting queue is written with the next entry's index
+     - tracked_entry_queued, waiting_entries_queued
+   * - prg_oe_txin
+     - a dropped speculative message takes no entry
+     - one_waiting_entry_per_owed_verdict, verdict_ready_when_owed
+   * - prg_oe_conn
+     - an ACK above snd_nxt is taken as an advance
+     - the induction no longer closes, on late_ack_between_una_and_nxt
+   * - prg_oe_conn
+     - a rollback adds its length to snd_gnt
+     - the induction no longer closes, on snd_una_not_past_snd_nxt
+
+Each harness also runs in Verilator for 200,000 cycles on seed 1 with random
+resets, and fails if its named events stay below a minimum:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Harness
+     - Stimulus
+     - Events in the run
+   * - prg_oe_rxfifo
+     - writes, commits and rewinds, with the reader in fast and slow phases
+     - 8,624 tracked words delivered and 1,622 rewound
+   * - prg_oe_sched
+     - connections closing and reopening, random heads and verdicts, frame
+       ends in grant order from two frame slots, steady phases in which every
+       connection and the host keep asking
+     - 39,649 connection grants, 20,647 grant loads while a live connection
+       was held back, and 9,991 grant loads after connection 0 had waited
+       for four or more
+   * - prg_oe_txframe_out
+     - frames of 1 to 6 beats, verdicts changing around each last beat,
+       closes, MAC stalls in phases
+     - 14,733 good frames, 12,356 marked and 2,854 late, and 12,414 cycles
+       of a marked last beat held by the MAC
+   * - prg_oe_txin
+     - messages of one to three beats (some short, long or paused), mostly
+       speculative, phases with verdicts withheld, closes and reopens
+     - 2,372 tracked verdicts, 2,371 tracked entries freed, and 66,039
+       cycles with all 32 verdicts owed
+   * - prg_oe_conn
+     - OPEN at random sequence numbers (a quarter of them just below 2^32),
+       grants up to the send buffer, good and aborted frame ends and
+       rollbacks within the granted bytes, ACKs around snd_una and snd_nxt
+       every other cycle at most, a timer that expires, rare ABORTs, resets
+       held for two cycles
+     - 42,509 advancing ACKs, 64,346 good frame ends, and 32,118 rollbacks
+       and aborted frames
+
+The frame-end, discard and close ports of the verdict table are free in the
+proof, but the Verilator run drives only closes, because the table's own
+assertions require that a frame end or discard names a held entry.
+
+These are not proved:
+
+- The send buffer and its walk (descriptor order, no overwrite of a live
+  descriptor, one release per message), the receive parser and the receive
+  output's realignment have no proof.
+- The connection table is proved for its send sequence fields only, and
+  with events of one connection. That snd_nxt stays within snd_una plus the
+  peer's window, the receive sequence, the timers and the lifecycle are
+  tested in simulation.
+- The frame builder is proved at its output register only. That the builder
+  offers every beat of a frame without a gap, which depends on the payload
+  sum arriving in time, is assumed there and tested in simulation.
+- The scheduler's bound is counted in grants, for a connection whose request
+  stays up. Eligibility itself (due time, window, retransmission order) and
+  the specification's bound in cycles are tested in simulation, not proved.
+  Frame ends are matched to unresolved frames by descriptor.
+- The verdict queue is proved for 13 cycles after reset. The due time,
+  payload sum and message end events of prg_oe_txin are not proved.
+- CONNECTIONS is 4 in every harness, and the package fixes VERDICTS and the
+  widths. The receive FIFO is proved at 4 words (the shipped one has 256).
+  An 8-word proof took 6 minutes 23 seconds on the loaded machine and was
+  dropped.
+
 Targets
 -------
 
@@ -724,21 +1069,30 @@ Running
    * - Target
      - What it runs
    * - ``make test-oe``
-     - dv/oe/run.py on all five sets, 242 test runs and the model
-       self-tests, TEST_JOBS at a time
+     - dv/oe/run.py on all five sets with ``--coverage``, 258 test runs and
+       the model self-tests, TEST_JOBS at a time
    * - ``make test-oe-unit``
-     - dv/oe_unit/run.py, 88 runs (txbuf 3, txframe 24, rxpath 14,
-       connsched 36 and conn 11)
+     - dv/oe_unit/run.py with ``--coverage``, 88 runs (txbuf 3, txframe 24,
+       rxpath 14, connsched 36 and conn 11)
    * - ``make test``
      - both of the above beside the gate's tests
+   * - ``make coverage``
+     - the engine's line, branch and cover-point check on the data that
+       ``make test`` left, beside the gate's
+   * - ``make formal``
+     - the engine's ten SymbiYosys tasks and five Verilator runs beside
+       the gate's, FORMAL_JOBS at a time; a single piece runs as, for
+       example, ``make formal-proof-prg_oe_txin-bounded`` or
+       ``make formal-sim-prg_oe_sched``
    * - ``make model``
      - the protocol model runs, outside CI
 
 dv/oe/run.py takes ``--only`` with module or module.test names, ``--sets``,
-``--jobs``, ``--build``, ``--rtl`` and ``--list``, and prints a table of
-results and of the measured targets. dv/oe_unit/run.py takes ``--only`` with
-bench names, ``--jobs``, ``--build`` and ``--rtl``, and the runner of each
-bench also takes ``--config``, ``--test`` and ``--seed``. Both runners end
+``--jobs``, ``--build``, ``--rtl``, ``--coverage`` and ``--list``, and prints
+a table of results and of the measured targets. dv/oe_unit/run.py takes
+``--only`` with bench names, ``--jobs``, ``--build``, ``--rtl`` and
+``--coverage``, and the runner of each bench also takes ``--config``,
+``--test``, ``--seed`` and ``--coverage``. Both runners end
 with ``N passed, N failed``. A failing test listed in dv/known_issues.txt
 (``oe.`` or ``unit.connsched.`` names) counts as neither. Setting PRG_SEED
 moves the seeds of the mixed, stress and impairment tests, to explore beyond
@@ -831,14 +1185,385 @@ Over every test that prints its counters, 2,085 frames were aborted for a
 late verdict, 1,105 of their messages were sent again after a pass and 980
 discarded after a cancel.
 
+Coverage
+--------
+
+Both engine runners take ``--coverage``, which builds with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per
+simulation (per module and set at the top level, per test in the unit
+benches, per size for txbuf). ``make test`` passes it to both. The top-level
+coverage builds also bind the cover points of dv/oe/tb/prg_oe_cover.sv into
+prg_oe_top. Plain builds, which the mutants use, leave them out.
+
+``make coverage`` runs dv/coverage/check.py, which merges the engine's data
+apart from the gate's and counts lines and branch arms of rtl/prg_oe_*.sv by
+the gate's rules (see the Albany-PTR verification plan, Coverage). The shared
+files (prg_fifo.sv and the RAM wrappers) count in the gate's figure only. The
+engine's table ends with its own total line, and the check fails when:
+
+- either engine total is below 90%;
+- a run planned in dv/oe/run.py or one of the txbuf, txframe, rxpath,
+  connsched and conn benches left no data;
+- any engine data is older than an RTL file or the cover points;
+- a cover point has fewer than 10 hits, has no data, or the data names a
+  point that the source lacks.
+
+Exclusions are matched by the text of the source line, so they do not depend
+on line numbers. The engine has two, the lines of the parameter range
+function in prg_oe_top.sv, which is evaluated only during elaboration.
+
+Figures
+~~~~~~~
+
+These figures come from the ``make coverage`` step of a ``.ci/run`` on a
+clean clone of this tree, after its ``make test`` had run every engine test
+and bench on coverage builds. The gate's figures were 1209 of 1209 lines and
+457 of 457 arms in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branch arms
+   * - prg_oe_conn.sv
+     - 243 of 243
+     - 84 of 84
+   * - prg_oe_conn_timer.sv
+     - 79 of 81
+     - 30 of 31
+   * - prg_oe_csr.sv
+     - 298 of 298
+     - 113 of 113
+   * - prg_oe_csr_counters.sv
+     - 81 of 81
+     - 11 of 12
+   * - prg_oe_pkg.sv
+     - 8 of 8
+     - none
+   * - prg_oe_rxfifo.sv
+     - 24 of 24
+     - 11 of 11
+   * - prg_oe_rxout.sv
+     - 101 of 101
+     - 33 of 34
+   * - prg_oe_rxparse.sv
+     - 278 of 278
+     - 101 of 101
+   * - prg_oe_sched.sv
+     - 176 of 176
+     - 61 of 61
+   * - prg_oe_txbuf.sv
+     - 171 of 171
+     - 52 of 52
+   * - prg_oe_txbuf_walk.sv
+     - 265 of 265
+     - 110 of 110
+   * - prg_oe_txframe.sv
+     - 251 of 251
+     - 69 of 69
+   * - prg_oe_txframe_csum.sv
+     - 57 of 57
+     - 8 of 8
+   * - prg_oe_txframe_host.sv
+     - 57 of 57
+     - 15 of 15
+   * - prg_oe_txframe_out.sv
+     - 61 of 61
+     - 24 of 24
+   * - prg_oe_txin.sv
+     - 186 of 186
+     - 66 of 66
+   * - engine total
+     - 2336 of 2338 (99.9%)
+     - 788 of 791 (99.6%)
+
+prg_oe_top.sv has no coverage point left after its two excluded lines. On
+the RTL before the owed ACK and the resend-owed flag, test_closure raised the
+total from 2317 of 2320 lines and 775 of 782 arms. It took the zero-timeout
+arm of the timer, the stalled write and read responses of prg_oe_csr.sv and
+the close in the cycle of a message's last beat in prg_oe_txin.sv, and
+brought cover_open_meets_first_beat, cover_command_meets_tick,
+cover_drain_end and cover_retry_failure to their minimum. As for the gate, line coverage says little on its own,
+since most of a pipeline runs in every cycle.
+
+Three arms are not taken, and none is excluded:
+
+- prg_oe_conn_timer.sv, the timer at an expiry with snd_una = snd_nxt and no
+  probe wanted, in the cycle in which a message frame ends good. The
+  specification now states that the frame end wins and the timer is started,
+  as the RTL does, but no test places the two in one cycle yet.
+- prg_oe_csr_counters.sv, the saturation of a counter at 0xFFFFFFFF. It needs
+  2^32 events of one kind, and no register presets a counter.
+- prg_oe_rxout.sv, the all-ones keep of a flush beat, which needs 16 or more
+  bytes left when a segment's stored words run out. We found no stimulus
+  that reaches it and did not prove that none exists.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point is a ``cover property`` on prg_oe_top's own nets and ports,
+so it does not depend on the units' internals. It does depend on the names
+of those nets and of the struct fields it reads, and a rename makes the
+coverage builds fail to compile rather than pass unnoticed. An ACK is taken as applied in
+the cycle before snd_una of the connection view changes, a segment as
+accepted in the cycle before rcv_nxt changes, and an expiry as c's tick
+(TIME[7:0] = c) with one tick left on a running timer. An event that meets
+one of these is delayed by a cycle in the cover module to line up with it. A
+point counts cycles, so a condition that lasts (a full verdict queue, a full
+send buffer, a go-back across 2^32) counts every cycle it holds. Every point
+needs 10 hits over the merged runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Point
+     - Counted when
+     - Hits
+   * - cover_grant_meets_ack
+     - a grant of c in the cycle in which an ACK of c is applied
+     - 490
+   * - cover_grant_meets_accepted_segment
+     - a grant of c in the cycle in which a segment of c is accepted
+     - 229
+   * - cover_verdict_during_last_beat
+     - a speculative frame ends late and its verdict is known at its end
+     - 341
+   * - cover_frame_end_meets_grant
+     - a frame end of c and a grant of c in one cycle
+     - 241
+   * - cover_frame_end_meets_ack
+     - a frame end of c in the cycle in which an ACK of c is applied
+     - 667
+   * - cover_frame_end_meets_pending_set
+     - a good frame end of c that carried rcv_nxt, and the pending ACK still
+       set after it
+     - 554
+   * - cover_open_meets_first_beat
+     - OPEN of c takes effect in the cycle of a first beat for c
+     - 18
+   * - cover_open_of_live_connection
+     - OPEN of a live connection answered SLVERR
+     - 16
+   * - cover_first_beat_meets_verdict
+     - a verdict transferred in the cycle after its first beat
+     - 23
+   * - cover_expiry_meets_ack
+     - c's timer expires in the cycle in which an ACK of c is applied
+     - 5 (below)
+   * - cover_third_duplicate_in_go_back
+     - the duplicate ACK count of c reaches three during a go-back
+     - 104
+   * - cover_ack_passes_resend
+     - an ACK of c passes the whole message waiting to be resent
+     - 70
+   * - cover_cancel_meets_ack
+     - a cancel of a message of c in the cycle in which an ACK of c is applied
+     - 41
+   * - cover_close_meets_frame
+     - a close of c while a frame of c is granted or on the MAC stream
+     - 82
+   * - cover_close_meets_message
+     - a close of c while a message of c is in progress at the input
+     - 9 (below)
+   * - cover_command_meets_segment
+     - a command and a segment summary of the same connection in one cycle
+     - 8 (below)
+   * - cover_command_meets_tick
+     - a command for c on c's tick with its timer running
+     - 10
+   * - cover_verdict_queue_full
+     - 32 speculative first beats wait for their verdicts
+     - 115,545
+   * - cover_send_buffer_full
+     - an established connection without room
+     - 80,831
+   * - cover_app_room_drop, cover_host_room_drop
+     - a segment or host frame dropped for receive FIFO room
+     - 56, 70
+   * - cover_message_gap
+     - a message dropped for a gap
+     - 40
+   * - cover_fast_retransmission, cover_timeout, cover_window_probe
+     - a fast retransmission, an expiry with data outstanding, a probe grant
+     - 421, 483, 117
+   * - cover_recovery_across_wrap
+     - a go-back whose recover point lies across 2^32 from snd_una
+     - 7,368
+   * - cover_close_abort, cover_peer_reset, cover_drain_end,
+       cover_retry_failure
+     - a close by ABORT, by the peer's RST, at the end of a drain, at the
+       retry limit
+     - 334, 28, 14, 11
+   * - cover_reopen
+     - OPEN of a connection opened before
+     - 281
+   * - cover_reset_with_frame_on_wire
+     - reset asserted while a frame was on the MAC stream
+     - 54
+
+Three points are below their minimum and are listed in dv/known_issues.txt
+with their reasons, so ``make coverage`` counts them as known issues rather
+than failures. A point that the file lists and that reaches its minimum
+passes, and a point below its minimum that the file does not list fails.
+
+- cover_expiry_meets_ack. test_closure.expiry_meets_partial_ack sweeps an ACK
+  across one expiry tick per set, and the random tests seldom place an ACK
+  in that cycle. It had 11 hits before the resend-owed flag and the close
+  fixes changed the timing of these runs.
+- cover_close_meets_message. test_closure.abort_at_each_message_beat crosses
+  the close once per set, and test_lifecycle once on each of its sets.
+- cover_command_meets_segment. test_closure.abort_meets_segment, a known
+  failure, stops its sweep at the 16-byte segments.
+
+Closure tests
+~~~~~~~~~~~~~
+
+dv/oe/tests/test_closure.py holds the directed tests written for the holes
+above. Each tests a rule of the specification, the model checks every
+response, frame and counter, and each asserts the following on top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 42 32
+
+   * - Test
+     - Stimulus
+     - Asserted beyond the model
+   * - register_responses_stalled
+     - BREADY and RREADY low in 60% of cycles under writes and reads answered
+       OKAY and SLVERR, with messages beside them
+     - each response held unchanged until taken, and both kinds stalled
+   * - zero_timeout_taken_as_one
+     - RETRANSMIT_TIMEOUT 0, BACKOFF_LIMIT 0, every data frame lost
+     - the resends one tick apart, and the connection failed
+   * - open_meets_first_beat_each_connection
+     - six OPENs answered in the cycle of a first beat for the connection
+     - each message dropped for its closed connection
+   * - drain_of_idle_connection
+     - DRAIN of a connection with nothing queued, three times
+     - closed within a tick, STATE closed, reopened
+   * - expiry_meets_partial_ack
+     - an ACK of the first of two messages placed from ten cycles before to
+       four after the expiry tick
+     - the timer still running when the ACK wins, expiries in one run of
+       offsets ending at the last, the boundary within the five cycles
+       allowed
+   * - abort_meets_tick
+     - ABORT answered 1 to 5 cycles around c's tick with a message
+       outstanding, five rounds
+     - the timer stopped after the close
+   * - abort_at_each_message_beat
+     - ABORT placed from before the first beat to after the last beat of a
+       four-beat message
+     - the sweep crossed the close
+   * - abort_meets_segment
+     - ABORT placed around the arrival of segments of 1 to 300 bytes
+     - the sweep crossed the close; known issue
+
+abort_at_each_message_beat failed until the scheduler stopped granting a
+connection in the cycle in which its ABORT takes effect, and now passes.
+abort_meets_segment is listed in dv/known_issues.txt. A 1-byte segment whose
+last beat arrives one or two cycles before an ABORT of its connection takes
+effect is not delivered, which the specification allows for a segment not
+yet applied, but the model expects it on the app stream, and the app packets
+that follow are compared one behind.
+
+Run time
+~~~~~~~~
+
+We timed the engine's part of ``make test`` at TEST_JOBS=2, first on plain
+builds and then on coverage builds of the same tree before test_closure. The
+machine was shared with other builds, with a load average of 7 to 15, so the
+figures are rough.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Plain
+     - Coverage
+   * - ``make test-oe-unit``
+     - about 717 s
+     - 897 s
+   * - ``make test-oe``
+     - 790 s
+     - 1,051 s
+   * - both
+     - 1,507 s
+     - 1,948 s (+441 s, +29%)
+
+The largest part of the top-level increase is the build of the large and
+wide sets (440 and 512 s against 180 and 155 s). test_closure, timed alone on
+its existing builds, took 9 s for both of its sets. The plain unit figure is the whole run less the
+top-level runner's own time. We did not time TEST_JOBS=4, which CI uses.
+
+A second ``make test-oe`` on the final tree, test_closure included and the
+coverage builds already in place, took 622 s and ended with 255 passed, 0
+failed and 4 known issues (the two known tests on small and default). The
+coverage figures above did not change.
+
+Owed ACK, host marks and resend order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above predate the owed ACK, the host receive marks and the host
+discard count. With the scheduler's owed ACK and resend-owed flag and the host
+marks and discard count in the RTL, we ran every module on every set of its
+plan with ``--jobs 2``, in several runs of ``--only`` over the same RTL. All
+267 runs passed, with the model self-tests (102 cases) in each run.
+
+On the RTL with the host marks but without the owed ACK, the model's owed
+ACK check failed mixed_traffic and stress of test_traffic on small and
+default, mixed_traffic_window_changes on small, five tests of test_impair on
+each of small and default, and test_owed.cancelled_frames_beside_other_traffic
+on small, each with a message frame granted after an aborted frame that owed
+an ACK. test_owed.owed_ack_in_state_and_after_close failed there on STATE bit
+14. test_owed.cancelled_frames_with_peer_data and the go-back tests of
+test_recovery passed on that RTL too, so they do not tell the two designs
+apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - small
+     - default
+   * - aborted frames that owed an ACK, alone and beside other traffic
+     - 60, 70
+     - 60, 70
+   * - longest answer to a segment in test_owed (bound)
+     - 99 (620)
+     - 99 (1,080)
+   * - new message after the last resend's first beat (bound)
+     - 10 (558)
+     - 10 (1,018)
+   * - host receive frames with the FCS mark, cut, plain
+     - 31, 9, 31
+     - 31, 9, 31
+
+We ran the whole plan again on a later RTL, which also moves the
+retransmission timers into a unit of their own and discards host transmit
+frames over 95 beats. Of the 267 runs, 241 passed and 26 failed, every failure
+because a host transmit frame of 96 to 128 beats (2,048 bytes in these tests)
+was not sent: test_host.transmit_discards on small and default,
+test_drops.host_transmit and the three tests of test_traffic on all five sets,
+test_reset.reset_in_mid_traffic on small, default and large, and
+test_targets.frames_back_to_back on default. They are listed in
+dv/known_issues.txt.
+
 What is not covered yet
 -----------------------
 
-- Coverage. The engine's tests run on plain builds, and no line, branch or
-  cover-point figure is collected for the engine. There is no coverage
-  closure for it.
-- Formal. No property of the engine is proved.
-- Layout. This plan has no layout result of the engine's current RTL.
+- Coverage. Three branch arms are not taken, and three cover points are
+  below their minimum and listed as known issues (see Coverage).
+- Formal. Five units have proofs, and the verdict queue's is bounded at 13
+  cycles (see Formal proofs). The send buffer, the receive parser and
+  output, the registers and the top have none, and the connection table's
+  proof covers its send sequence fields only.
+- Layout. Two runs of ``make pnr-oe`` stopped in detailed placement after
+  clock tree synthesis, and the engine has no routed layout and no
+  gate-level run (see the layout notes, Order-entry engine layout).
 - Mutants. dv/mutants/oe_mutants.tsv holds the engine's rows, and ``make
   mutants`` runs them beside the gate's. Their results on the current RTL are
   in the README.
@@ -856,3 +1581,17 @@ What is not covered yet
   where two events may be applied in either order within it, so a slower
   legal path is not flagged.
 - There is no gate-level simulation of the engine.
+- The model takes an ACK as owed only when the segment that set the pending
+  ACK ended ``RX_LAG`` cycles before the aborted frame's end, and leaves STATE
+  bit 14 uncompared otherwise. test_owed checks the owed ACK with the
+  specification's 5 cycles instead, but only for connection 0 of its own
+  stimulus.
+- test_owed places peer segments relative to an aborted frame's end as
+  predicted at its second beat, which holds only while the MAC is ready
+  through the frame. With the MAC stalls of the second test the offsets are
+  approximate.
+- Which messages of a partly acknowledged go-back are skipped depends on when
+  the engine grants the resend after the first, so only the skip of the third
+  message is required.
+- STATE bit 14 is read against the model directly in one test. Elsewhere it is
+  compared only at quiet points, where it is normally clear.

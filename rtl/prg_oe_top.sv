@@ -5,73 +5,74 @@ module prg_oe_top
     parameter int unsigned CONNECTIONS = 8,
     parameter int unsigned SEND_BUFFER = 4096
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // MESSAGE IN
-    input  logic                   i_msg_tvalid,
-    output logic                   o_msg_tready,
-    input  logic [     BEAT_W-1:0] i_msg_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_msg_tkeep,
-    input  logic                   i_msg_tlast,
-    input  logic [ MSG_USER_W-1:0] i_msg_tuser,
+    input  logic                      i_msg_tvalid,
+    output logic                      o_msg_tready,
+    input  logic [        BEAT_W-1:0] i_msg_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_msg_tkeep,
+    input  logic                      i_msg_tlast,
+    input  logic [    MSG_USER_W-1:0] i_msg_tuser,
     // VERDICT IN
-    input  logic                   i_verdict_valid,
-    output logic                   o_verdict_ready,
-    input  logic                   i_verdict_pass,
+    input  logic                      i_verdict_valid,
+    output logic                      o_verdict_ready,
+    input  logic                      i_verdict_pass,
     // CONNECTION READY
-    output logic [CONNECTIONS-1:0] o_conn_ready,
+    output logic [   CONNECTIONS-1:0] o_conn_ready,
     // APP RECEIVE OUT
-    output logic                   o_app_tvalid,
-    input  logic                   i_app_tready,
-    output logic [     BEAT_W-1:0] o_app_tdata,
-    output logic [ BEAT_BYTES-1:0] o_app_tkeep,
-    output logic                   o_app_tlast,
-    output logic [ APP_USER_W-1:0] o_app_tuser,
+    output logic                      o_app_tvalid,
+    input  logic                      i_app_tready,
+    output logic [        BEAT_W-1:0] o_app_tdata,
+    output logic [    BEAT_BYTES-1:0] o_app_tkeep,
+    output logic                      o_app_tlast,
+    output logic [    APP_USER_W-1:0] o_app_tuser,
     // MAC TRANSMIT OUT
-    output logic                   o_mac_tx_tvalid,
-    input  logic                   i_mac_tx_tready,
-    output logic [     BEAT_W-1:0] o_mac_tx_tdata,
-    output logic [ BEAT_BYTES-1:0] o_mac_tx_tkeep,
-    output logic                   o_mac_tx_tlast,
-    output logic                   o_mac_tx_tuser,
+    output logic                      o_mac_tx_tvalid,
+    input  logic                      i_mac_tx_tready,
+    output logic [        BEAT_W-1:0] o_mac_tx_tdata,
+    output logic [    BEAT_BYTES-1:0] o_mac_tx_tkeep,
+    output logic                      o_mac_tx_tlast,
+    output logic                      o_mac_tx_tuser,
     // MAC RECEIVE IN
-    input  logic                   i_mac_rx_tvalid,
-    input  logic [     BEAT_W-1:0] i_mac_rx_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_mac_rx_tkeep,
-    input  logic                   i_mac_rx_tlast,
-    input  logic                   i_mac_rx_tuser,
+    input  logic                      i_mac_rx_tvalid,
+    input  logic [        BEAT_W-1:0] i_mac_rx_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_mac_rx_tkeep,
+    input  logic                      i_mac_rx_tlast,
+    input  logic                      i_mac_rx_tuser,
     // HOST TRANSMIT IN
-    input  logic                   i_host_tx_tvalid,
-    output logic                   o_host_tx_tready,
-    input  logic [     BEAT_W-1:0] i_host_tx_tdata,
-    input  logic [ BEAT_BYTES-1:0] i_host_tx_tkeep,
-    input  logic                   i_host_tx_tlast,
+    input  logic                      i_host_tx_tvalid,
+    output logic                      o_host_tx_tready,
+    input  logic [        BEAT_W-1:0] i_host_tx_tdata,
+    input  logic [    BEAT_BYTES-1:0] i_host_tx_tkeep,
+    input  logic                      i_host_tx_tlast,
     // HOST RECEIVE OUT
-    output logic                   o_host_rx_tvalid,
-    input  logic                   i_host_rx_tready,
-    output logic [     BEAT_W-1:0] o_host_rx_tdata,
-    output logic [ BEAT_BYTES-1:0] o_host_rx_tkeep,
-    output logic                   o_host_rx_tlast,
+    output logic                      o_host_rx_tvalid,
+    input  logic                      i_host_rx_tready,
+    output logic [        BEAT_W-1:0] o_host_rx_tdata,
+    output logic [    BEAT_BYTES-1:0] o_host_rx_tkeep,
+    output logic                      o_host_rx_tlast,
+    output logic [HOST_RX_USER_W-1:0] o_host_rx_tuser,
     // CSR
-    input  logic                   i_csr_awvalid,
-    output logic                   o_csr_awready,
-    input  logic [ CSR_ADDR_W-1:0] i_csr_awaddr,
-    input  logic                   i_csr_wvalid,
-    output logic                   o_csr_wready,
-    input  logic [ CSR_DATA_W-1:0] i_csr_wdata,
-    input  logic [            3:0] i_csr_wstrb,
-    output logic                   o_csr_bvalid,
-    input  logic                   i_csr_bready,
-    output logic [            1:0] o_csr_bresp,
-    input  logic                   i_csr_arvalid,
-    output logic                   o_csr_arready,
-    input  logic [ CSR_ADDR_W-1:0] i_csr_araddr,
-    output logic                   o_csr_rvalid,
-    input  logic                   i_csr_rready,
-    output logic [ CSR_DATA_W-1:0] o_csr_rdata,
-    output logic [            1:0] o_csr_rresp,
+    input  logic                      i_csr_awvalid,
+    output logic                      o_csr_awready,
+    input  logic [    CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic                      i_csr_wvalid,
+    output logic                      o_csr_wready,
+    input  logic [    CSR_DATA_W-1:0] i_csr_wdata,
+    input  logic [               3:0] i_csr_wstrb,
+    output logic                      o_csr_bvalid,
+    input  logic                      i_csr_bready,
+    output logic [               1:0] o_csr_bresp,
+    input  logic                      i_csr_arvalid,
+    output logic                      o_csr_arready,
+    input  logic [    CSR_ADDR_W-1:0] i_csr_araddr,
+    output logic                      o_csr_rvalid,
+    input  logic                      i_csr_rready,
+    output logic [    CSR_DATA_W-1:0] o_csr_rdata,
+    output logic [               1:0] o_csr_rresp,
     // INTERRUPT
-    output logic                   o_irq
+    output logic                      o_irq
 );
 
   // PARAMETER CHECKS
@@ -94,8 +95,8 @@ module prg_oe_top
   logic            [              7:0] ip_ttl;
   logic            [              7:0] ip_tos;
   logic            [              7:0] verdict_latency;
-  conn_setup_t                         conn_setup        [CONNECTIONS];
-  conn_view_t                          conn_view         [CONNECTIONS];
+  conn_setup_t                         conn_setup                                     [CONNECTIONS];
+  conn_view_t                          conn_view                                      [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] conn_room;
   logic            [  CONNECTIONS-1:0] conn_established;
   logic            [  CONNECTIONS-1:0] conn_live;
@@ -106,10 +107,14 @@ module prg_oe_top
 
   // Connection closes and retransmission
   logic            [  CONNECTIONS-1:0] close;
-  close_reason_e                       close_reason      [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] abort_select;
+  logic            [  CONNECTIONS-1:0] reset_select;
+  logic            [  CONNECTIONS-1:0] close_now;  // ABORT or RST close of this cycle
+  close_reason_e                       close_reason                                   [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] retransmit_start;
   logic            [  CONNECTIONS-1:0] retransmit_single;
-  retx_head_t                          retx_head         [CONNECTIONS];
+  retx_head_t                          retx_head                                      [CONNECTIONS];
+  logic            [  CONNECTIONS-1:0] resend_owed;
   logic            [  CONNECTIONS-1:0] conn_empty;
 
   // Message path
@@ -119,8 +124,8 @@ module prg_oe_top
   logic            [       BEAT_W-1:0] write_data;
   logic                                end_valid;
   msg_end_t                            msg_end;
-  verdict_state_e                      verdict_state     [   VERDICTS];
-  msg_head_t                           head              [CONNECTIONS];
+  verdict_state_e                      verdict_state                                  [   VERDICTS];
+  msg_head_t                           head                                           [CONNECTIONS];
 
   // Grant path
   logic                                grant_valid;
@@ -159,6 +164,7 @@ module prg_oe_top
   logic            [       BEAT_W-1:0] host_fifo_data;
   logic            [   BEAT_BYTES-1:0] host_fifo_keep;
   logic                                host_fifo_last;
+  host_rx_user_t                       host_fifo_user;
   logic                                host_fifo_pop;
 
   // Event counts
@@ -181,6 +187,7 @@ module prg_oe_top
 
   assign o_conn_ready = conn_established & conn_room;
   assign open_valid   = command_valid && command.kind == CONN_COMMAND_OPEN;
+  assign close_now    = abort_select | reset_select;
 
   // TRANSMIT
   prg_oe_txin #(
@@ -248,6 +255,7 @@ module prg_oe_top
       .i_retransmit_start (retransmit_start),
       .i_retransmit_single(retransmit_single),
       .o_retx_head        (retx_head),
+      .o_resend_owed      (resend_owed),
       .o_empty            (conn_empty),
       .o_events           (txbuf_events),
       .i_read_valid       (read_valid),
@@ -263,9 +271,11 @@ module prg_oe_top
       .i_rst_n            (i_rst_n),
       .i_head             (head),
       .i_retx_head        (retx_head),
+      .i_resend_owed      (resend_owed),
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),
+      .i_close_now        (close_now),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -296,6 +306,7 @@ module prg_oe_top
       .i_end             (msg_end),
       .i_verdict_state   (verdict_state),
       .i_close           (close),
+      .i_close_now       (close_now),
       .o_read_valid      (read_valid),
       .o_read_conn       (read_conn),
       .o_read_word       (read_word),
@@ -350,6 +361,7 @@ module prg_oe_top
       .o_host_fifo_data  (host_fifo_data),
       .o_host_fifo_keep  (host_fifo_keep),
       .o_host_fifo_last  (host_fifo_last),
+      .o_host_fifo_user  (host_fifo_user),
       .i_host_fifo_pop   (host_fifo_pop),
       .o_events          (rxparse_events)
   );
@@ -371,6 +383,7 @@ module prg_oe_top
       .i_host_fifo_data  (host_fifo_data),
       .i_host_fifo_keep  (host_fifo_keep),
       .i_host_fifo_last  (host_fifo_last),
+      .i_host_fifo_user  (host_fifo_user),
       .o_host_fifo_pop   (host_fifo_pop),
       .o_app_tvalid      (o_app_tvalid),
       .i_app_tready      (i_app_tready),
@@ -382,7 +395,8 @@ module prg_oe_top
       .i_host_rx_tready  (i_host_rx_tready),
       .o_host_rx_tdata   (o_host_rx_tdata),
       .o_host_rx_tkeep   (o_host_rx_tkeep),
-      .o_host_rx_tlast   (o_host_rx_tlast)
+      .o_host_rx_tlast   (o_host_rx_tlast),
+      .o_host_rx_tuser   (o_host_rx_tuser)
   );
 
   // CONNECTION STATE
@@ -411,6 +425,7 @@ module prg_oe_top
       .o_retransmit_single(retransmit_single),
       .o_close            (close),
       .o_close_reason     (close_reason),
+      .o_reset_select     (reset_select),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -451,6 +466,7 @@ module prg_oe_top
       .o_conn_setup     (conn_setup),
       .o_command_valid  (command_valid),
       .o_command        (command),
+      .o_abort_select   (abort_select),
       .o_timer_config   (timer_config),
       .i_conn_view      (conn_view),
       .i_txin_events    (txin_events),
@@ -479,7 +495,7 @@ module prg_oe_top
   host_rx_stable_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_host_rx_tvalid && !i_host_rx_tready |=> o_host_rx_tvalid && $stable(
-      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast}
+      {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast, o_host_rx_tuser}
   ));
 
   no_ready_in_reset :

@@ -2,9 +2,10 @@
 module prg_oe_txframe_host
   import prg_oe_pkg::*;
 #(
-    parameter  int unsigned WORDS  = HOST_TX_WORDS,
-    parameter  int unsigned FRAMES = 8,
-    localparam int unsigned ADDR_W = $clog2(WORDS)
+    parameter  int unsigned WORDS   = HOST_TX_WORDS,
+    parameter  int unsigned FRAMES  = 8,
+    parameter  int unsigned LONGEST = MAX_FRAME_BEATS,  // beats of a frame that is sent
+    localparam int unsigned ADDR_W  = $clog2(WORDS)
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -14,6 +15,7 @@ module prg_oe_txframe_host
     input  logic [    BEAT_W-1:0] i_host_tx_tdata,
     input  logic [BEAT_BYTES-1:0] i_host_tx_tkeep,
     input  logic                  i_host_tx_tlast,
+    output logic                  o_discard,         // a frame over LONGEST beats ended
     // FRAMES
     output logic                  o_pending,
     output logic [    ADDR_W-1:0] o_last_beat,       // of the oldest frame not yet taken
@@ -38,6 +40,7 @@ module prg_oe_txframe_host
   logic [         ADDR_W:0] used_r;  // words between the read and write pointers
   logic [         ADDR_W:0] frame_words_r;
   logic                     discard_r;
+  logic                     discard_end_r;
   logic                     ready_r;
 
   logic                     beat_in;
@@ -58,11 +61,11 @@ module prg_oe_txframe_host
 
   assign o_host_tx_tready = ready_r && i_rst_n;
 
-  // A beat that would make the frame longer than the buffer starts the discard, which runs to
-  // tlast. The frame's words are given back at once by moving the write pointer to the commit.
+  // A beat that would make the frame longer than LONGEST starts the discard, which runs to tlast.
+  // The frame's words are given back at once by moving the write pointer to the commit.
   always_comb begin
     beat_in = i_host_tx_tvalid && o_host_tx_tready;
-    overlong = frame_words_r == (ADDR_W + 1)'(WORDS);
+    overlong = frame_words_r == (ADDR_W + 1)'(LONGEST);
     write = beat_in && !discard_r && !overlong;
     commit = write && i_host_tx_tlast;
     drop = beat_in && !discard_r && overlong;
@@ -92,10 +95,10 @@ module prg_oe_txframe_host
     end
 
     // The ready register is formed from comparisons of registers, so the input handshake only
-    // selects among them. A frame that already fills the buffer keeps tready high so that its
-    // next beat can be seen and dropped, since no send can ever make room for it.
+    // selects among them. A frame that has reached LONGEST keeps tready high so that its next
+    // beat can be seen and dropped.
     frame_full_nxt = !commit && !drop
-        && (write ? frame_words_r == (ADDR_W + 1)'(WORDS - 1) : overlong);
+        && (write ? frame_words_r == (ADDR_W + 1)'(LONGEST - 1) : overlong);
     buffer_full_nxt = !drop
         && ((used_r == (ADDR_W + 1)'(WORDS) && write == fetch)
             || (used_r == (ADDR_W + 1)'(WORDS - 1) && write && !fetch));
@@ -111,6 +114,7 @@ module prg_oe_txframe_host
       used_r        <= '0;
       frame_words_r <= '0;
       discard_r     <= 1'b0;
+      discard_end_r <= 1'b0;
       ready_r       <= 1'b1;
       o_pending     <= 1'b0;
     end else begin
@@ -120,11 +124,14 @@ module prg_oe_txframe_host
       used_r <= used_nxt;
       frame_words_r <= frame_words_nxt;
       discard_r <= discard_nxt;
+      discard_end_r <= beat_in && i_host_tx_tlast && (discard_r || drop);
       ready_r <= discard_nxt || frame_full_nxt || (!buffer_full_nxt && !frames_full_nxt);
       o_pending     <= commit || frame_count > FRAME_COUNT_W'(1)
           || (frame_count == FRAME_COUNT_W'(1) && !i_take);
     end
   end
+
+  assign o_discard = discard_end_r;
 
   // FRAME LENGTHS
   logic frames_empty;
@@ -223,6 +230,13 @@ module prg_oe_txframe_host
   buffer_never_overruns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       used_r <= (ADDR_W + 1)'(WORDS) && PTR_W'(write_ptr_r - read_ptr_r) == PTR_W'(used_r));
+
+  discard_gives_words_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_end_r |-> write_ptr_r == commit_ptr_r && frame_words_r == '0 && !discard_r);
+
+  frame_within_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_words_r <= (ADDR_W + 1)'(LONGEST));
 
   committed_before_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

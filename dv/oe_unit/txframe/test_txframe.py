@@ -20,7 +20,7 @@ from txframe_model import (
     FRAME_PROBE,
     FRAME_RETRANSMIT,
     GRANT,
-    HOST_TX_WORDS,
+    HOST_FRAME_BEATS,
     KIND_NAMES,
     MSG_END,
     TXBUF_READ_LATENCY,
@@ -150,6 +150,7 @@ class TxframeBench:
         self.host_commits = 0
         self.host_takes = 0
         self.host_granted = 0
+        self.discard_due = set()      # cycles of the discard event of a host frame over the buffer
 
     def drive_idle(self):
         dut = self.dut
@@ -300,7 +301,7 @@ class TxframeBench:
             return self.new_message(kind=FRAME_RETRANSMIT)
         if kind == "host":
             if len(self.host_frames) < 4:
-                self.host_frames.append(self.host_frame(self.rng.choice([1, 2, 3, 5, self.rng.randint(1, 96)])))
+                self.host_frames.append(self.host_frame(self.rng.choice([1, 2, 3, 5, self.rng.randint(1, 95)])))
             return self.new_host_grant()
         return self.new_ack(FRAME_ACK if kind == "ack" else FRAME_PROBE)
 
@@ -648,6 +649,12 @@ class TxframeBench:
         dut = self.dut
         valid = bool(dut.o_frame_done_valid.value)
         events = EVENTS.unpack(int(dut.o_events.value))
+        # The discard of a host frame over the buffer is counted one cycle after its last beat
+        discard = events.pop("host_discard")
+        discard_due = cycle in self.discard_due
+        self.discard_due.discard(cycle)
+        self.expect(discard == discard_due, f"host discard event {discard}, expected {int(discard_due)}")
+        self.stats["host discard events"] += discard
         due = self.done_due if self.done_due is not None and self.done_due[0] == cycle else None
         self.expect(valid == (due is not None), f"o_frame_done_valid {int(valid)}, expected {int(due is not None)}")
         if due is None:
@@ -724,11 +731,12 @@ class TxframeBench:
         self.writing[2] = None
         if index == len(beats) - 1:
             self.writing = None
-            if len(beats) <= HOST_TX_WORDS:
+            if len(beats) <= HOST_FRAME_BEATS:
                 self.host_committed.append((cycle, beats))
                 self.host_commits += 1
             else:
                 self.stats["host frames refused as too long"] += 1
+                self.discard_due.add(cycle + 1)
 
     # PHASES
     async def run(self, cycles=None, until_idle=True):
@@ -914,15 +922,15 @@ async def abort_mark(dut):
 
 @cocotb.test()
 async def host_frames(dut):
-    """Host frames of 1 to 128 beats, frames over the buffer discarded at their last beat, a full
+    """Host frames of 1 to 128 beats, frames over 95 beats discarded at their last beat, a full
     buffer holding the host stream, and host frames between message frames."""
     bench = await new_bench(dut, "host_frames")
     rng = bench.rng
-    lengths = [1, 2, 16, 95, 127, 128, 129, 140, 1, 128] + [rng.randint(1, 128) for _ in range(30)]
+    lengths = [1, 2, 16, 95, 96, 127, 128, 129, 140, 1, 128] + [rng.randint(1, 95) for _ in range(30)]
     lengths.insert(3, 200)
     for beats in lengths:
         bench.host_frames.append(bench.host_frame(beats))
-    sent = sum(1 for beats in lengths if beats <= HOST_TX_WORDS)
+    sent = sum(1 for beats in lengths if beats <= HOST_FRAME_BEATS)
     frames = []
     for _ in range(sent):
         frames.append(bench.new_host_grant())
@@ -944,6 +952,21 @@ async def host_frames(dut):
     await bench.run()
     assert bench.stats["host frames"] == sent + 20, f"{bench.stats['host frames']} host frames of {sent + 20}"
     bench.require("host frames refused as too long", "host beats held", "host beats held with 8 frames buffered")
+    too_long = sum(1 for beats in lengths if beats > HOST_FRAME_BEATS)
+    assert bench.stats["host discard events"] == too_long, \
+        f"{bench.stats['host discard events']} discard events of {too_long}"
+
+    # Frames over 95 beats back to back with short ones and with each other, the host stream never idle
+    lengths = [96, 1, 300, 2, 129, 96, 95, 5, 128, 130, 1]
+    for beats in lengths:
+        bench.host_frames.append(bench.host_frame(beats))
+    kept = sum(1 for beats in lengths if beats <= HOST_FRAME_BEATS)
+    bench.use([bench.new_host_grant() for _ in range(kept)])
+    await bench.run()
+    discards = too_long + sum(1 for beats in lengths if beats > HOST_FRAME_BEATS)
+    assert bench.stats["host discard events"] == discards, \
+        f"{bench.stats['host discard events']} discard events of {discards}"
+    assert bench.stats["host frames"] == sent + 20 + kept, f"{bench.stats['host frames']} host frames"
     bench.finish()
 
 
@@ -1069,6 +1092,7 @@ def main():
     parser.add_argument("--test", action="append")
     parser.add_argument("--seed", type=int, default=20240611)
     parser.add_argument("--rtl", default=str(root / "rtl"))
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage")
     args = parser.parse_args()
     rtl = Path(args.rtl).resolve()
     sources = [rtl / name for name in ("prg_oe_pkg.sv", "prg_fifo.sv", "prg_ram_read_select.sv", "prg_ram_1r1w.sv",
@@ -1083,7 +1107,8 @@ def main():
         try:
             runner.build(sources=sources, includes=[rtl], hdl_toplevel="prg_oe_txframe_tb", parameters=params,
                          build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
-                                     "-Werror-USERFATAL"],
+                                     "-Werror-USERFATAL"] + (["--coverage-line", "--coverage-user"] if args.coverage
+                                                             else []),
                          build_dir=build_dir, timescale=("1ns", "1ps"))
         except BaseException as error:  # the runner raises SystemExit when Verilator fails
             print(f"{config_name}: build failed: {error}")
@@ -1095,7 +1120,9 @@ def main():
             try:
                 runner.test(test_module="test_txframe", hdl_toplevel="prg_oe_txframe_tb", testcase=test,
                             seed=args.seed, test_dir=build_dir / test, results_xml=str(results),
-                            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
+                            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+                            + ([f"+verilator+coverage+file+{build_dir / f'coverage_{test}.dat'}"] if args.coverage
+                               else []),
                             extra_env={f"PRG_{name}": str(value) for name, value in params.items()},
                             build_dir=build_dir)
             except Exception as error:

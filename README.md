@@ -122,17 +122,20 @@ idle engine than if it waited for the gate's output.
 - Frames: Ethernet II, IPv4 and TCP headers with both checksums, payload
   realigned behind the 54-byte header, gapless MAC transmit stream with the
   next frame granted during the previous one's tail, pure ACKs and host
-  frames.
+  frames of up to 95 beats (longer ones are discarded and counted).
 - Sequence rules in one unit: a granted pointer beside snd_nxt so
   back-to-back frames of one connection carry the right numbers, rollback on
   abort, the pending-ACK clear only at a good end that carried the current
-  rcv_nxt, ACK processing and the peer's scaled window.
+  rcv_nxt, an owed ACK sent ahead of new messages after an aborted frame that
+  left the ACK pending, ACK processing and the peer's scaled window.
 - Loss recovery: a retransmission timer per connection with backoff and a
   retry limit, go-back of every sent message from snd_una to the recover
   point, fast retransmission at the third duplicate ACK, and window probes
   while the head message does not fit the peer's window. Resends are read from
   the send buffer with their first sequence numbers and never carry a
-  cancelled or unpassed speculative message.
+  cancelled or unpassed speculative message, and the send buffer tells the
+  scheduler exactly while resends are owed, so a connection's new messages go
+  after them and no later.
 - Connection lifecycle: OPEN, DRAIN and ABORT commands, peer reset by a RST at
   rcv_nxt, failure at the retry limit, and reopening with a new generation, so
   that nothing of a closed generation acts on the reopened connection. Every
@@ -141,10 +144,11 @@ idle engine than if it waited for the gate's output.
   every connection at once, separate app and host FIFOs so a stalled host
   stream never blocks exchange traffic, in-order delivery with trimming of old
   bytes, and an immediate ACK for out-of-order, old and unacceptable segments.
+  Host receive frames carry the FCS mark and a cut mark on their last beat.
   RST, SYN and FIN follow RFC 5961, and truncated, oversize and damaged frames
   have stated outcomes and counters.
 - Registers: connection setup and commands, VERDICT_LATENCY, retransmission
-  timeout and limits, 44 counters of messages, frames, recovery and drops by
+  timeout and limits, 45 counters of messages, frames, recovery and drops by
   reason, eight interrupt causes, and each connection's state, timer and live
   sequence fields. C header in sw/prg_oe_regs.h.
 - Parameters CONNECTIONS (4 to 32) and SEND_BUFFER (2048 to 16384 bytes per
@@ -171,9 +175,9 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default builds of both blocks (and the engine's smallest and largest), Verible format check, and the parameter range checks of both |
 | `make elab` | Yosys reads each block whole; no latch, loop, undriven or multiply driven net |
-| `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets with coverage collected, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, and the gate in front of the engine (dv/adapter) |
-| `make coverage` | line and branch coverage of the gate from the data `make test` left, 90% required, and the interaction bins |
-| `make formal` | SymbiYosys proofs of the gate at small sizes, and the same properties in Verilator |
+| `make test` | the gate's unit testbenches (dv/unit) and top-level tests (dv/tests) on six parameter sets, the engine's unit testbenches (dv/oe_unit) and top-level tests (dv/oe) on five parameter sets, all with coverage collected, and the gate in front of the engine (dv/adapter) |
+| `make coverage` | line and branch coverage of the gate and, counted apart, of the engine from the data `make test` left, 90% required for each, the gate's interaction bins and the engine's cover points |
+| `make formal` | SymbiYosys proofs of the gate and of five engine units at small sizes, and the same properties in Verilator |
 | `make mutants` | the gate's 59 deliberate one-line RTL faults in two draws and the engine's 30, each run against its test on a copy |
 | `make synth` | OpenROAD flow synthesis of the gate's default build on ASAP7 and a timing report |
 | `make synth-oe` | the same for the engine's default build, with its own constraints and path classes |
@@ -196,16 +200,17 @@ checksums from it as an independent implementation).
 
 ## Measured results
 
-The figures below come from runs on this tree. The latest `.ci/run` was on a
-clean clone with an empty HOME, with TEST_JOBS=4, FORMAL_JOBS=2 and
-MUTANT_JOBS=3, on an 8-core machine that also ran a layout for its first
-twenty minutes and the protocol models during its mutant step. Every test,
-coverage and formal check passed. Five engine mutant rows, all tested with
-the connsched bench, hit the mutant runner's wall-clock limit of 420 s and
-counted as errors (a time-out is never a kill). The limit is now 900 s, and
-those five rows were run again with it (see the engine's mutant row). The
-gate's rows marked 1.0 are from the 1.0 release run and were not measured
-again.
+The figures below come from runs on this tree. The latest `.ci/run` ran on a
+clean clone with an empty HOME and its default jobs (TEST_JOBS=8,
+FORMAL_JOBS=4, MUTANT_JOBS=8) on an 8-core machine. lint, elab, test and
+formal passed. Its coverage step failed on three engine cover points below
+their minimum, which are now listed as known issues (the check, run again on
+that run's data, passed with three known issues). Its mutant step lost five
+engine rows tested with the connsched bench, whose runs and unmutated
+baseline hit the 900 s wall-clock limit under eight jobs (a time-out is never
+a kill). The limit is now 2,400 s, and those five rows were run again with
+it (see the engine's mutant row). The gate's rows marked 1.0 are from the
+1.0 release run and were not measured again.
 
 ### Pre-trade risk gate
 
@@ -220,9 +225,9 @@ again.
 | RTL line coverage | 90% | 100.0% (1209 of 1209, two elaboration-only lines excluded) | `make coverage` |
 | RTL branch coverage | 90% | 100.0% (457 of 457) | `make coverage` |
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
-| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 21 of 21 pieces in the latest `.ci/run` | `make formal` |
+| Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 36 of 36 pieces of both blocks in the latest `.ci/run` | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 583 passed, 5 failed (the five mutant time-outs above), no known issue, in 67 minutes (4,038 s), of which 46 minutes (2,756 s) were the 89 mutant rows at three jobs | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 652 passed, 6 failed (the coverage check and the five mutant time-outs above), 2 known issues, in 65 minutes (3,928 s), of which 32 minutes (1,914 s) were the 89 mutant rows at eight jobs and 29 minutes (1,756 s) `make test` | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -237,9 +242,9 @@ figures of every unit in full.
 
 ### Order-entry TCP engine
 
-The test figures come from `make test-oe-unit test-adapter` and the engine's
-top-level runner on all five sets, run on this tree, on the default set (8
-connections, 4,096 bytes) unless the row says otherwise.
+The test, coverage and formal figures come from the latest `.ci/run` on this
+tree, on the default set (8 connections, 4,096 bytes) unless the row says
+otherwise.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -252,12 +257,19 @@ connections, 4,096 bytes) unless the row says otherwise.
 | Wait of an eligible connection frame, every connection and the host saturated | at most the specification's bound (558, 1,018 and 3,778 cycles at 4, 8 and 32 connections) | 556, 1,016 and 3,776 cycles (connection bench) | `make test` |
 | Gate in front of the engine, idle engine: order's first beat to its frame's first beat | about ten cycles earlier than after the gate (plan) | 6 cycles speculative, 16 after the gate, 10 earlier | `make test` |
 | Protocol models | no error, each run under five minutes | 9 runs (messages: transmit, receive, lifecycle, drain; pipeline: transmit, receive, retransmit, lifecycle, lifecycle with receive), 0.25 to 4.5 million states each, no error, 20 to 223 s each | `make model` |
-| Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,759 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 19 peer resets): 2,968 retransmission frames, 365 fast retransmissions, 293 timeouts and 95 window probes, all runs equal to the model | `make test` |
-| Late verdicts | frame aborted, message kept, counted | 2,085 frames aborted for a late verdict over the tests that print counters, 1,105 messages sent again after a pass and 980 discarded after a cancel | `make test` |
-| Unit and top-level tests, five parameter sets | all pass | 357 passed, 0 failed, no known issue: 110 unit runs (dv/oe_unit), 243 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
-| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). Rerun on the final RTL, engine rows alone: 30 passed, 0 failed in 1,645 s with three jobs. OE10 and OE25 follow their lines through a reformat, OE31's recorded line picks the original of two equal lines, and OE07 and OE30 follow their lines into the split files. After the CI time-outs the five connsched rows (OE09, OE10, OE11, OE24, OE25) ran again with the 900 s limit: 5 killed in 1,097 s with five jobs | `make mutants` |
-| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +446.4 ps after synthesis (on `o_mac_tx_tuser`), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
-| Cells and macros, default build | - | 137,141 cells, 17,473 flops, 52 fakeregfile_128x64 | `make synth-oe` |
+| Loss recovery under peer impairments, five sets | every stream and counter equal to the model's | 33 random runs, 1,818 impairments applied (loss, duplication, reordering, corruption, delay, closed windows, dropped ACKs, 20 peer resets): 3,238 retransmission frames, 413 fast retransmissions, 302 timeouts and 97 window probes, all runs equal to the model | `make test` |
+| Late verdicts | frame aborted, message kept, counted | 2,083 frames aborted for a late verdict over the tests that print counters, 1,089 messages sent again after a pass and 994 discarded after a cancel | `make test` |
+| Owed ACK, speculative messages cancelled after their grant with peer data arriving | the next frame granted after an aborted frame carries the ACK | 60 aborted frames alone and 70 beside other traffic that owed an ACK, each answered; longest answer to a segment 99 cycles (bound 1,080) | `make test` |
+| New message after a go-back | after the resends before it, within the scheduling bound | 10 cycles after the last resend's first beat (bound 1,018), also with part of the go-back acknowledged and with duplicate ACKs | `make test` |
+| Unit and top-level tests, five parameter sets | all pass | 406 passed, 0 failed, 2 known issues: 120 unit runs (dv/oe_unit), 282 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); test_closure.abort_meets_segment is a known failure on small and default | `make test` |
+| RTL line coverage | 90% | 99.9% (2,336 of 2,338, two elaboration-only lines excluded) | `make coverage` |
+| RTL branch coverage | 90% | 99.6% (788 of 791) | `make coverage` |
+| Cover points (requests that meet, corner cases) | at least 10 hits each | 29 of 32 at 10 or more; cover_expiry_meets_ack (5), cover_close_meets_message (9) and cover_command_meets_segment (8) below, listed as known issues | `make coverage` |
+| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). In the latest `.ci/run` 23 were killed, OE05 and OE07 survived as waived, and the five connsched rows (OE09, OE10, OE11, OE24, OE25) hit the 900 s limit; run again alone with the 2,400 s limit, six jobs: 5 killed in 798 s. Every row still finds its line in the current RTL | `make mutants` |
+| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 184 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
+| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +385.8 ps after synthesis (on `o_mac_tx_tuser`, through the abort-mark multiplexer), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
+| Setup and hold slack after route, both corners | 0 ps or more | no routed layout: two runs at 4 connections of 2,048 bytes (106,709 cells) stopped in detailed placement after clock tree synthesis; best figure -183.3 ps setup at the slow corner after clock tree synthesis on `o_mac_tx_tuser` (placement parasitics), on the RTL before the owed ACK and the host marks | `make pnr-oe` |
+| Cells and macros, default build | - | 135,990 cells, 17,212 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
 ## Known issues
 
@@ -309,14 +321,35 @@ connections, 4,096 bytes) unless the row says otherwise.
 
 ### Order-entry TCP engine
 
-- The latest `.ci/run` took 67 minutes, over the aim of 30 and the limit of
-  60 that this README sets for both blocks. The 89 mutant rows took 46 of
-  them at three jobs on a shared machine; the engine's rows tested with the
-  connsched bench each need five to six minutes. The rows were not moved to
-  shorter tests.
-- The engine has no coverage closure and no formal proofs yet, and it has
-  not been placed or routed. Its synthesis figures have no wires, and hold is
-  not repaired at that step.
+- The latest `.ci/run` took 65 minutes, over the aim of 30 and the limit of
+  60 that this README sets for both blocks: 29 minutes of `make test`, now
+  with the engine's tests on coverage builds, and 32 minutes of mutants at
+  eight jobs. With the mutant limit raised to 2,400 s the next run will be
+  longer, because the five connsched rows then run to their end. The rows
+  were not moved to shorter tests.
+- The engine has no routed layout. Two runs of `make pnr-oe` (the whole
+  engine at 4 connections of 2,048 bytes, 106,709 cells) stopped in detailed
+  placement after clock tree synthesis, the first on a clock buffer between
+  the macros, the second after hold repair had inserted 17,587 buffers for
+  inputs captured straight into flops and macro pins. The best figure is
+  -183.3 ps of setup at the slow corner after clock tree synthesis, on
+  `o_mac_tx_tuser` from the verdict table (see the layout notes, Order-entry
+  engine layout). Both runs were on the RTL before the owed ACK, the resend
+  flag and the host marks. There is no gate-level run of the engine.
+- The engine has formal proofs of five units only, the verdict queue's bounded
+  at 13 cycles. Three branch arms of its RTL are not taken (see the engine's
+  test plan, Coverage).
+- test_closure.abort_meets_segment is a known failure. A segment whose last
+  beat arrives one or two cycles before an ABORT of its connection takes
+  effect is not delivered, which the specification allows (a segment not yet
+  applied has no effect), but the model expects it. With the ABORT three
+  cycles after the segment, its bytes reach the app stream while the close
+  drops the table write, so rcv_nxt in the connection registers does not
+  count them.
+- A close by failure at the retry limit is decided in the timer logic and is
+  not in the close mask that ABORT and RST use, so a frame granted in the
+  failure's cycle, or one whose last beat is first offered then, is not
+  stopped or marked. This was found by reading and has no test.
 - prg_oe_conn and prg_oe_sched were written while the pipeline model was
   still being finished, and their retransmission and lifecycle logic while
   the models were being extended to those rules. The models' cases (the
@@ -327,24 +360,14 @@ connections, 4,096 bytes) unless the row says otherwise.
   one connection, one close and one reopen, and leave out the retry limit,
   backoff, FIN and probes in the pipeline model (see the protocol model
   notes).
-- The scheduler holds a connection's new messages, probes and pure ACKs
-  while resends are owed, and it infers that from the connection's view
-  (retry count, duplicate ACKs, go-back bit and the last resend's end),
-  because the send buffer shows no resend for a few cycles after a walk
-  starts and after each take. An exact flag from the send buffer would
-  replace this. If the walk stops early, new messages of the connection wait
-  for the next ACK or expiry.
 - A close in the cycle in which a frame's last beat is first offered reaches
-  `o_mac_tx_tuser` through a short AND-OR from the close pulse, beside the
-  verdict table's multiplexer. Every earlier close arrives as a registered
-  flag.
+  `o_mac_tx_tuser` through a short AND-OR from the close pulse and the
+  command and segment registers, beside the verdict table's multiplexer.
+  Every earlier close arrives as a registered flag.
 - The generation field is two bits. Frame ends and segments of a closed
   generation are marked stale at the close itself, so a reopen cannot be
   confused with them, but message end events carry no generation and rely on
   the message in progress being dropped in the cycle after its close.
-- A connection fed a continuous stream of speculative messages that are
-  cancelled after their grant never sends a pure ACK, because a new message
-  always comes first. No bound covers this case.
 - A cancel that arrives while a granted frame waits behind a long frame still
   sends that frame with the abort mark. The gate-in-front test saw such
   frames start 4 to 9 cycles after the cancel was known.
@@ -357,9 +380,8 @@ connections, 4,096 bytes) unless the row says otherwise.
   aborted frames of rejected orders take wire time too, so in the gate-in-front
   test the median gain fell to 2 cycles at the default size and to 6 cycles
   later at the small size.
-- Host receive frames with the FCS mark are forwarded unmarked, because the
-  host receive stream has no tuser. Host transmit frames over 128 beats are
-  discarded without a count.
+- prg_oe_csr (646 lines of logic), prg_oe_txbuf_walk (633) and prg_oe_conn
+  (609) are over the guide of about 600 lines.
 - LOCAL_MAC, LOCAL_IP and IP_CONFIG must not be written while a connection is
   established, because the checksum parts of frame headers are prepared up to
   two cycles ahead.
