@@ -146,6 +146,11 @@ port that starts or ends at a register in the neighbouring unit.
      - 300 ps output delay
      - only sets a sticky status flop in prg_csr, through one gate
 
+At the gate's own ports, ``o_order_tready`` is formed from ``i_fwd_tready``
+and ``i_rej_tready`` through one gate and is budgeted with the ordinary
+1,100 ps output delay, so whatever drives the gate must take it as late as
+1,677 ps after the edge.
+
 600 ps covers up to 300 ps of clock tree latency at the launching register,
 its 150 ps clock-to-output and the wire. With the uniform budgets the
 open-order table's stage-7 report match (about 650 ps of logic from the event
@@ -651,7 +656,8 @@ or when a class matches no path. The engine has not been placed or routed.
 Constraints
 ~~~~~~~~~~~
 
-The engine's ports get the gate's budgets, with two exceptions.
+The engine's ports get the gate's budgets, except where the table says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -678,6 +684,11 @@ The engine's ports get the gate's budgets, with two exceptions.
      - the abort mark is one AND-OR level behind the verdict table, so the
        engine promises it 1,000 ps after the edge and the MAC keeps the rest
        of the cycle to corrupt the FCS
+   * - ``o_msg_tready``
+     - 1,977 ps output delay
+     - with the gate in front it is the gate's ``i_fwd_tready``, which the
+       gate's constraints take 800 ps after the edge because it drives the
+       gate's advance enable
 
 The MAC receive input has no ready, so the engine cannot hold a beat back.
 Each beat goes into the parse's input register behind nothing more than the

@@ -40,6 +40,11 @@ set_load 4 [all_outputs]
 # of the cycle to corrupt the FCS.
 set_output_delay -clock i_clk -max 1777 [get_ports o_mac_tx_tuser]
 
+# With the gate in front, o_msg_tready is the gate's forward tready, which its constraints take
+# 800 ps after the edge because it drives the gate's advance enable. The engine therefore
+# promises it at 800 ps.
+set_output_delay -clock i_clk -max 1977 [get_ports o_msg_tready]
+
 # EXCEPTIONS
 # None. Every path is a single-cycle path of the one clock, the reset included, because the
 # reset is synchronous.

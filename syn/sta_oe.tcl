@@ -61,6 +61,7 @@ set classes [list \
   "checksum fold into beat 3" [list -from $checksum_fold_starts -to $frame_slots] \
   "four-tuple match" [list -from $sequential -to $match_ends] \
   "abort-mark multiplexer" [list -to [get_ports o_mac_tx_tuser]] \
+  "message ready" [list -to [get_ports o_msg_tready]] \
   "grant capture" [list -from $grant_starts -to $frame_builder] \
   "window check and arbitration" [list -to $arbitration_ends] \
   "message input to send-buffer push" [list -from $message_starts -to $send_buffer] \
