@@ -322,7 +322,8 @@ Checks and reject reasons
 -------------------------
 
 An order passes only if every check passes. When several fail, the reject
-record carries the lowest code.
+record carries the lowest code. Every limit (collar band, maximum quantity,
+maximum notional, long and short limits) is unsigned.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +427,7 @@ Reports
 
 A report for a token with no live entry is dropped and counted as unknown. A
 report also counts as unknown, and is dropped, when the order that installed
-its token committed in one of the four slots before the report's slot. Such a
+its token took one of the four slots before the report's slot. Such a
 report cannot arrive legitimately, because the order itself leaves the gate
 five ready cycles after its commit.
 
@@ -512,9 +513,12 @@ was accepted, so it sees all old limits or all new ones.
 After a COMMIT the gate copies the new active bank into the new shadow bank in
 the background, so software can edit the shadow incrementally. While the copy
 runs, STATUS.COMMIT_BUSY is set and INST_WRITE, ACCT_WRITE and COMMIT are
-refused with SLVERR. The copy uses read cycles that orders leave free and
-always makes progress, because an order whose first beat carries tlast issues
-no limit read. It takes at least INSTRUMENTS cycles.
+refused with SLVERR. The copy reads one record in every cycle without a
+stage-1 limit read of the active bank, and none while a stall holds at stage
+1 an order that sampled the old bank. It always makes progress, because an
+order whose first beat carries tlast issues no limit read. It takes at least
+INSTRUMENTS cycles and, stalls aside, at most about 2 x INSTRUMENTS, a figure
+that two-beat orders back to back reach.
 
 Reference prices
 ~~~~~~~~~~~~~~~~
@@ -522,7 +526,8 @@ Reference prices
 The reference table holds a price, a price-valid bit and a halt bit per
 instrument. The side port and REF_WRITE both write whole entries. A side-port
 transfer with an instrument at or above INSTRUMENTS is accepted and ignored.
-In a cycle where a REF_WRITE is performed, ``o_refp_ready`` is low.
+In a cycle where a REF_WRITE is performed, ``o_refp_ready`` is low, and after
+initialisation ``o_refp_ready`` is high in every other cycle.
 
 Where requests meet
 -------------------
@@ -612,7 +617,8 @@ table.
      - STATUS
      - RO
      - [0] INIT_DONE, [1] COMMIT_BUSY, [2] ACTIVE_BANK, [3] KILL_ACTIVE (pin
-       or bit), [4] SATURATION_SEEN
+       or bit), [4] SATURATION_SEEN; ACTIVE_BANK changes in the cycle after a
+       COMMIT's BVALID
    * - 0x00C
      - CONTROL
      - RW
@@ -778,8 +784,9 @@ conditions below are looked at.
        read of the same table is still running
    * - LEDGER_WRITE
      - initialisation is not done, CONTROL.KILL is clear, the key is out of
-       range, a ledger debug read is still running, or an order or report is
-       between its slot and its commit
+       range, a ledger debug read is still running, or an order or report
+       that took its slot before the cycle before BVALID commits in the cycle
+       two before BVALID or later
    * - COUNTER_CLEAR
      - its WSTRB is not 0xF
 
@@ -812,7 +819,8 @@ Counters
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. An order is counted when its
 output beat is transferred. A report is counted when it commits, or when it is
-dropped as malformed. A counter read includes the events of every cycle before
+dropped as malformed. A malformed report is dropped, and counted, in the
+cycle its tlast beat is accepted. A counter read includes the events of every cycle before
 its sample cycle and none from the sample cycle on. COUNTER_CLEAR sets every
 counter to zero. An event in the cycle before its BVALID is lost, and events
 from the BVALID cycle on are counted. STATUS.SATURATION_SEEN is set when a commit saturates a ledger entry
@@ -834,8 +842,14 @@ STATUS.INIT_DONE reads zero. The register port answers throughout, except that
 table commands answer SLVERR. After initialisation both banks of both limit
 tables are zero, no reference price is valid, the ledger and the open-order
 table are empty, every bucket is empty with last window zero, and the active
-bank is 0. CONTROL, ACCOUNT_KILL, GLOBAL_RATE, the staging registers and the
-counters and DEBUG_STATUS are zero, and WINDOW_LENGTH is 36000.
+bank is 0. CONTROL, ACCOUNT_KILL, GLOBAL_RATE, the staged limit and
+reference records, LEDGER_KEY, LEDGER_DATA, OOT_SET, OOT_DATA, the TIME_HI
+and WINDOW_HI latches, the counters and DEBUG_STATUS are zero, and
+WINDOW_LENGTH is 36000.
+
+When the gate is the verdict source of the order-entry TCP engine, the two
+are reset together (see the Order-entry TCP engine interface specification,
+Verdicts).
 
 A reset clears positions that correspond to real fills. Software must keep
 CONTROL.KILL set after a reset until it has restored the positions with
