@@ -242,16 +242,19 @@ module prg_oe_csr
 
   // CONNECTION STATE SEEN BY WRITES
   // A connection with a command whose effect the view does not show yet takes no other
-  // command and no setup write, whatever the latency of the connection table.
+  // command and no setup write, whatever the latency of the connection table. The pending
+  // flag clears one cycle after the view shows the effect, so it is masked by command_done
+  // to let a write taken in the command's BVALID cycle be judged on that view.
   logic [CONNECTIONS-1:0] command_pending_r;
+  logic [CONNECTIONS-1:0] command_waiting;  // pending, effect not yet in the view
   logic [CONNECTIONS-1:0] conn_established;
   logic [CONNECTIONS-1:0] conn_live;
-  logic [CONNECTIONS-1:0] conn_idle;  // not live, no command pending
+  logic [CONNECTIONS-1:0] conn_idle;  // not live, no command waiting
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : gen_state
     assign conn_established[conn] = i_conn_view[conn].state == CONN_ESTABLISHED;
     assign conn_live[conn] = conn_established[conn] || i_conn_view[conn].state == CONN_DRAINING;
-    assign conn_idle[conn] = !conn_live[conn] && !command_pending_r[conn];
+    assign conn_idle[conn] = !conn_live[conn] && !command_waiting[conn];
   end
 
   // WRITE DECODE
@@ -289,11 +292,11 @@ module prg_oe_csr
       end
       COMMAND_DRAIN: begin
         command_kind = CONN_COMMAND_DRAIN;
-        command_allowed = conn_established[command_index] && !command_pending_r[command_index];
+        command_allowed = conn_established[command_index] && !command_waiting[command_index];
       end
       COMMAND_ABORT: begin
         command_kind = CONN_COMMAND_ABORT;
-        command_allowed = conn_live[command_index] && !command_pending_r[command_index];
+        command_allowed = conn_live[command_index] && !command_waiting[command_index];
       end
       default: begin
       end
@@ -562,6 +565,8 @@ module prg_oe_csr
       end
     end
   end
+
+  assign command_waiting = command_pending_r & ~command_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -848,7 +853,7 @@ module prg_oe_csr
 
   command_only_in_allowed_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      command_enable |-> 32'(command_conn) < CONNECTIONS && !command_pending_r[command_index]
+      command_enable |-> 32'(command_conn) < CONNECTIONS && !command_waiting[command_index]
       && (command_kind == CONN_COMMAND_OPEN ? !conn_live[command_index]
       : command_kind == CONN_COMMAND_DRAIN ? conn_established[command_index]
       : conn_live[command_index]));
@@ -903,7 +908,7 @@ module prg_oe_csr
 
     no_setup_write_unless_closed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        setup_write[conn] |-> !conn_live[conn] && !command_pending_r[conn]);
+        setup_write[conn] |-> !conn_live[conn] && !command_waiting[conn]);
   end
 `endif
 
