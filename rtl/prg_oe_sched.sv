@@ -651,11 +651,14 @@ module prg_oe_sched
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Sequence numbers of the granted frames in frame order, so that every good message frame
-  // of a live connection can be checked to start at snd_nxt when it ends
+  // of a live connection can be checked to start at snd_nxt when it ends. Each entry also
+  // records a close of its connection after the grant, which frees the verdict entry.
   localparam int unsigned TRACK_DEPTH = 8;
   localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
 
   logic [SEQ_W-1:0] track_seq_r[TRACK_DEPTH];
+  conn_mask_t track_select_r[TRACK_DEPTH];  // none for host frames
+  logic [TRACK_DEPTH-1:0] track_closed_r;
   logic [TRACK_W-1:0] track_write_r;
   logic [TRACK_W-1:0] track_read_r;
   logic [TRACK_W:0] track_count_r;
@@ -676,6 +679,29 @@ module prg_oe_sched
         track_read_r <= track_read_r + 1'b1;
       end
       track_count_r <= track_count_r + (TRACK_W + 1)'(load) - (TRACK_W + 1)'(i_frame_done_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < TRACK_DEPTH; entry++) begin
+      if (load && track_write_r == TRACK_W'(entry)) begin
+        track_select_r[entry] <= capture.kind == FRAME_HOST ? '0
+            : CONNECTIONS'(1) << capture.conn[CONN_BITS-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_closed_r <= '0;
+    end else begin
+      for (int entry = 0; entry < TRACK_DEPTH; entry++) begin
+        if (load && track_write_r == TRACK_W'(entry)) begin
+          track_closed_r[entry] <= 1'b0;
+        end else if ((track_select_r[entry] & i_close) != '0) begin
+          track_closed_r[entry] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -736,10 +762,16 @@ module prg_oe_sched
   host_grant_only_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load && pick_host |-> i_host_pending);
 
+  // A frame whose last beat was offered before a close of its connection can still end good,
+  // after the close has freed its verdict entry. Such an end is stale and is not checked.
   good_speculative_frame_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_message && i_frame_done.spec && i_frame_done.good
+      done_message && i_frame_done.spec && i_frame_done.good && !track_closed_r[track_read_r]
       |-> i_verdict_state[i_frame_done.vidx] == VERDICT_PASS);
+
+  frame_end_after_close_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_frame_done_valid && track_closed_r[track_read_r] |-> i_frame_done.stale);
 
   late_frame_aborted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
