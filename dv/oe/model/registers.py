@@ -228,3 +228,32 @@ def strobe_mask(strobe):
         if strobe >> lane & 1:
             mask |= 0xFF << (8 * lane)
     return mask
+
+
+# COMMAND AND SETUP RULES
+
+
+def command_response(opcode, c, connections, state):
+    """(BRESP, state after) of a command written with every strobe, judged on the connection's state.
+
+    The state is the one in the cycle before the command's BVALID, which already holds the effect of every
+    command answered earlier.
+    """
+    opcode = int(opcode)
+    if opcode == Opcode.COUNTER_CLEAR:
+        return Resp.OKAY, state
+    if c >= connections or opcode not in (Opcode.OPEN, Opcode.DRAIN, Opcode.ABORT):
+        return Resp.SLVERR, state
+    live = state in LIVE_STATES
+    if opcode == Opcode.OPEN and not live:
+        return Resp.OKAY, State.ESTABLISHED
+    if opcode == Opcode.DRAIN and state == State.ESTABLISHED:
+        return Resp.OKAY, State.DRAINING
+    if opcode == Opcode.ABORT and live:
+        return Resp.OKAY, State.CLOSED
+    return Resp.SLVERR, state
+
+
+def setup_response(state):
+    """BRESP of a write to a setup register; a live connection refuses it also when no strobe is set."""
+    return Resp.SLVERR if state in LIVE_STATES else Resp.OKAY

@@ -1165,3 +1165,127 @@ def phased_pauses(rng, phases):
         (low, high), probability = rng.choice(phases)
         for _ in range(rng.randint(low, high)):
             yield rng.random() < probability
+
+
+# PLACED REGISTER WRITES
+
+
+class PlacedWrite:
+    """A write for PlacedWriter; its handshake cycles and response are filled in as it goes."""
+
+    def __init__(self, address, data, strobe=0xF, start=None):
+        self.address = int(address)
+        self.data = data & MASK32
+        self.strobe = strobe & 0xF
+        self.start = start  # first cycle in which AW and W are presented
+        self.aw_cycle = self.w_cycle = self.b_cycle = None
+        self.resp = None
+
+    def describe(self):
+        return (f"write {self.address:#05x} <= {self.data:#010x} presented from cycle {self.start}, "
+                f"AW in {self.aw_cycle}, W in {self.w_cycle}, BVALID in {self.b_cycle}, BRESP {self.resp}")
+
+
+class PlacedWriter:
+    """Drives the register write channels pin by pin, so AW, W and B handshakes fall in chosen cycles.
+
+    cocotbext-axi places handshakes where its queues allow, so a test that needs a write presented in an exact
+    cycle takes the write channels from the master, runs its writes and hands the channels back. BREADY is held
+    high meanwhile. Reads go on through the master as usual.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.master = env.csr.write_if
+        self.held = False
+
+    def _channels(self):
+        return (self.master.aw_channel, self.master.w_channel, self.master.b_channel)
+
+    def _check_master_idle(self):
+        if not (self.master.idle() and self.master.aw_channel.idle() and self.master.w_channel.idle()):
+            raise AssertionError("a register write went to the master while placed writes held the write channels")
+
+    async def take(self):
+        """Stop the master's write channels; returns right after a clock edge, with nothing presented."""
+        if self.held:
+            raise AssertionError("the write channels are already taken")
+        self._check_master_idle()
+        d = self.dut
+
+        # Each channel is held in its own reset, which stops its driver and lets go of the pins for the writer.
+        await RisingEdge(d.i_clk)
+        for channel in self._channels():
+            channel.assert_reset(True)
+        self.held = True
+        await RisingEdge(d.i_clk)
+        d.i_csr_awvalid.value = 0
+        d.i_csr_wvalid.value = 0
+        d.i_csr_bready.value = 1
+
+    def release(self):
+        """Hand the channels back after run(), which leaves BVALID low."""
+        self._check_master_idle()
+        for channel in self._channels():
+            channel.assert_reset(False)
+        self.held = False
+
+    async def run(self, writes, max_cycles=200):
+        """Present each write from its start cycle, in list order on each channel, until every response is in."""
+        if not self.held:
+            raise AssertionError("take() the write channels before placed writes")
+        d = self.dut
+        env = self.env
+        aw_queue = deque(writes)
+        w_queue = deque(writes)
+        b_queue = deque(writes)
+        first = None
+        while b_queue:
+            await RisingEdge(d.i_clk)
+            t = env.cycle + 1
+            if first is None:
+                first = t
+                late = [w for w in writes if w.start < t]
+                if late:
+                    raise AssertionError(f"placed write start {late[0].start} already passed (now {t})")
+            if t - first > max_cycles:
+                raise AssertionError(f"placed writes not answered after {max_cycles} cycles: {b_queue[0].describe()}")
+            if env.in_reset:
+                raise AssertionError("reset during placed writes")
+            self._check_master_idle()
+
+            # Drive this cycle
+            aw = aw_queue[0] if aw_queue and aw_queue[0].start <= t else None
+            w = w_queue[0] if w_queue and w_queue[0].start <= t else None
+            d.i_csr_awvalid.value = int(aw is not None)
+            if aw is not None:
+                d.i_csr_awaddr.value = aw.address
+            d.i_csr_wvalid.value = int(w is not None)
+            if w is not None:
+                d.i_csr_wdata.value = w.data
+                d.i_csr_wstrb.value = w.strobe
+
+            # Handshakes of this cycle
+            await ReadOnly()
+            if aw is not None and int(d.o_csr_awready.value):
+                aw.aw_cycle = t
+                aw_queue.popleft()
+            if w is not None and int(d.o_csr_wready.value):
+                w.w_cycle = t
+                w_queue.popleft()
+            if int(d.o_csr_bvalid.value):
+                write = b_queue[0]
+                if write.aw_cycle is None or write.w_cycle is None:
+                    raise AssertionError(f"BVALID in cycle {t} before the handshakes of {write.describe()}")
+                write.b_cycle = t
+                write.resp = int(d.o_csr_bresp.value)
+                b_queue.popleft()
+
+        await RisingEdge(d.i_clk)
+        d.i_csr_awvalid.value = 0
+        d.i_csr_wvalid.value = 0
+        await ReadOnly()
+        if int(d.o_csr_bvalid.value):
+            raise AssertionError(f"BVALID in cycle {env.cycle} after every placed write was answered")
+        return writes

@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from model.registers import (
     CONN_BASE,
     CONN_STRIDE,
+    SETUP_MASKS,
     SETUP_REGISTERS,
     ConnReg,
     Counter,
@@ -13,11 +14,14 @@ from model.registers import (
     Opcode,
     Reg,
     Resp,
+    State,
     command,
+    command_response,
     conn_address,
     counter_address,
+    setup_response,
 )
-from tb.env import Env, budget_ns
+from tb.env import Env, PlacedWrite, PlacedWriter, budget_ns
 from tb.traffic import messages
 
 BUDGET_CYCLES = 150000
@@ -236,3 +240,190 @@ async def interrupts(dut):
     await RisingEdge(dut.i_clk)
     await env.check_registers()
     env.finish()
+
+
+# WRITES BEHIND A COMMAND
+
+# First write, then the second; a ConnReg second is a write to that setup register
+BEHIND_PAIRS = (
+    (Opcode.OPEN, Opcode.DRAIN),
+    (Opcode.OPEN, Opcode.ABORT),
+    (Opcode.DRAIN, Opcode.ABORT),
+    (Opcode.ABORT, Opcode.OPEN),
+    (Opcode.ABORT, ConnReg.SND_START),
+    (Opcode.ABORT, ConnReg.PORTS),
+    (Opcode.OPEN, Opcode.OPEN),
+    (Opcode.DRAIN, Opcode.DRAIN),
+    (Opcode.ABORT, Opcode.ABORT),
+    (Opcode.ABORT, Opcode.DRAIN),
+    (Opcode.DRAIN, ConnReg.RCV_WINDOW),
+)
+QUIET_CYCLES = 80  # no drain tick of an involved connection this long after the first write
+
+
+def action_name(action):
+    return f"{action.name} write" if isinstance(action, ConnReg) else action.name
+
+
+async def bring(env, c, established):
+    """Leave c established, or not live, through the master; the model judges these writes."""
+    conn = env.model.conns[c]
+    if conn.live and not (established and conn.state == State.ESTABLISHED):
+        await env.abort(c)
+    if established and not conn.live:
+        await env.write_ok(Reg.COMMAND, command(Opcode.OPEN, c))
+
+
+def quiet_start(env, connections):
+    """First cycle, four or more ahead, followed by QUIET_CYCLES without a tick of an involved connection."""
+    start = env.cycle + 4
+    while any(env.model.tick_after(c, start - 1) <= start + QUIET_CYCLES for c in connections):
+        start += 1
+    return start
+
+
+async def write_timing(env, writer):
+    """(cycles from presenting to the handshakes, cycles from the handshakes to BVALID) of a lone write."""
+    probe = PlacedWrite(Reg.IRQ_ENABLE, env.model.regs[Reg.IRQ_ENABLE])
+    await writer.take()
+    probe.start = env.cycle + 3
+    await writer.run([probe])
+    writer.release()
+    assert probe.aw_cycle == probe.w_cycle, f"AW and W of a lone write taken apart: {probe.describe()}"
+    return probe.aw_cycle - probe.start, probe.b_cycle - probe.aw_cycle
+
+
+class Tracked:
+    """State and generation of each connection as the rules leave them, taken from the model at a case start."""
+
+    def __init__(self, env, connections):
+        self.env = env
+        self.state = {c: env.model.conns[c].state for c in connections}
+        self.generation = {c: env.model.conns[c].generation for c in connections}
+
+    def write(self, c, action):
+        """Expected BRESP of the action on c, whose effect is then applied."""
+        state = self.state.get(c)
+        if isinstance(action, ConnReg):
+            return setup_response(state)
+        resp, after = command_response(action, c, self.env.connections, state)
+        if resp == Resp.OKAY and action == Opcode.OPEN:
+            self.generation[c] = (self.generation[c] + 1) & 3
+        if c in self.state:
+            self.state[c] = after
+        return resp
+
+
+async def behind_case(env, writer, timing, rng, first, second, offset, c, c2, failures):
+    """The second write presented from offset cycles after the first write's BVALID, and checked by the rules."""
+    await bring(env, c, first != Opcode.OPEN)
+    if c2 != c and c2 < env.connections:
+        # Mostly the state in which the second write is taken, sometimes the one in which it is refused
+        taken_live = not (second == Opcode.OPEN or isinstance(second, ConnReg))
+        await bring(env, c2, taken_live if rng.random() < 0.75 else not taken_live)
+    involved = sorted({c, c2} & set(range(env.connections)))
+    track = Tracked(env, involved)
+
+    writes = [PlacedWrite(Reg.COMMAND, command(first, c))]
+    if isinstance(second, ConnReg):
+        setup_before = env.model.conns[c2].setup[second]
+        written = rng.randrange(1 << 32)
+        writes.append(PlacedWrite(conn_address(c2, second), written))
+    else:
+        writes.append(PlacedWrite(Reg.COMMAND, command(second, c2)))
+
+    await writer.take()
+    accept, latency = timing
+    writes[0].start = quiet_start(env, involved)
+    answer = writes[0].start + accept + latency
+    writes[1].start = answer + offset
+    await writer.run(writes)
+    writer.release()
+
+    name = f"{first.name} {c} then {action_name(second)} {c2}, offset {offset:+d}"
+    placed = writes[1]
+    env.log.info("%s: first BVALID %d, second AW %d W %d BVALID %d BRESP %d", name, writes[0].b_cycle, placed.aw_cycle,
+                 placed.w_cycle, placed.b_cycle, placed.resp)
+    assert writes[0].aw_cycle == writes[0].start + accept and writes[0].b_cycle == answer, \
+        f"{name}: first write not placed as a lone write was: {writes[0].describe()}"
+    # A write presented a cycle early may be held until the BVALID cycle, and is then judged as one taken there
+    if offset == 0:
+        assert placed.aw_cycle == placed.w_cycle == writes[0].b_cycle, \
+            f"{name}: second write not taken in the first BVALID cycle: {placed.describe()}"
+
+    # Responses by the rules
+    wrong = []
+    expected = track.write(c, first)
+    if writes[0].resp != expected:
+        wrong.append(f"{first.name} BRESP expected {expected} seen {writes[0].resp}")
+    expected = track.write(c2, second)
+    if placed.resp != expected:
+        wrong.append(f"{action_name(second)} BRESP expected {expected} seen {placed.resp}")
+
+    # States and the setup register
+    for k in involved:
+        value, _ = await env.read(conn_address(k, ConnReg.STATE))
+        seen = (value & 7, value >> 4 & 3)
+        wanted = (int(track.state[k]), track.generation[k])
+        if seen != wanted:
+            wrong.append(f"connection {k} STATE (state, generation) expected {wanted} seen {seen}")
+    if isinstance(second, ConnReg):
+        stored = written & SETUP_MASKS[second] if expected == Resp.OKAY else setup_before
+        seen, _ = await env.read(conn_address(c2, second))
+        if seen != stored:
+            wrong.append(f"{second.name} reads {seen:#x}, expected {stored:#x}")
+
+    handshake = f"second AW/W in cycle {placed.aw_cycle}/{placed.w_cycle}, first BVALID in {writes[0].b_cycle}"
+    if wrong:
+        failures.append(f"{name} ({handshake}): " + "; ".join(wrong))
+        env.log.error("%s (%s): %s", name, handshake, "; ".join(wrong))
+
+
+async def behind_pairs(dut, seed, offsets, same_connection):
+    env = Env(dut, seed=seed)
+    rng = random.Random(seed)
+    await env.start(connections=0)
+    last = env.connections - 1
+    for c in range(env.connections):
+        await env.setup(c)
+    writer = PlacedWriter(env)
+    timing = await write_timing(env, writer)
+    env.log.info("lone write: handshakes %d cycles after presenting, BVALID %d cycles after them", *timing)
+
+    failures = []
+    cases = 0
+    for index, (first, second) in enumerate(BEHIND_PAIRS):
+        for offset in offsets:
+            c = (0, last)[(index + offset) % 2]
+            c2 = c if same_connection else (c + 1 + rng.randrange(last)) % env.connections
+            await behind_case(env, writer, timing, rng, first, second, offset, c, c2, failures)
+            cases += 1
+    if not same_connection and env.connections < 32:
+        for offset in offsets:
+            await behind_case(env, writer, timing, rng, Opcode.ABORT, Opcode.OPEN, offset, 0, env.connections, failures)
+            cases += 1
+
+    env.log.info("%d of %d cases as the rules say", cases - len(failures), cases)
+    for c in range(env.connections):
+        if env.model.conns[c].state == State.DRAINING:
+            await env.wait_closed(c, max_cycles=1000)
+    assert not failures, f"{len(failures)} of {cases} cases break the command rules:\n" + "\n".join(failures)
+    env.finish(streams=False)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def command_behind_command(dut):
+    """A command or setup write presented in, or one cycle before, the BVALID cycle of a command of its connection."""
+    await behind_pairs(dut, 27, (0, -1), same_connection=True)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def command_after_command(dut):
+    """The same pairs with the second write presented one cycle after the first BVALID."""
+    await behind_pairs(dut, 28, (1,), same_connection=True)
+
+
+@cocotb.test(timeout_time=budget_ns(BUDGET_CYCLES), timeout_unit="ns")
+async def command_behind_other_connection(dut):
+    """The same pairs on two connections, the second write one cycle before, in and after the first BVALID cycle."""
+    await behind_pairs(dut, 29, (-1, 0, 1), same_connection=False)
