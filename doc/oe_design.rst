@@ -870,9 +870,12 @@ hold the rules that the ports show least directly:
      - the sequence captured at grant equals snd_nxt at a good frame end of
        the live generation
    * - sched
-     - ``good_speculative_frame_passed``, ``late_frame_aborted``
-     - a speculative frame ends good only with a pass in the table, and a
-       late frame never ends good
+     - ``good_speculative_frame_passed``, ``frame_end_after_close_stale``,
+       ``late_frame_aborted``
+     - a speculative frame ends good only with a pass in the table unless a
+       close pulse of its connection after its grant has freed the entry, an
+       end after such a close is reported stale, and a late frame never ends
+       good
    * - sched
      - ``window_holds_grant``
      - a granted message fits the window room

@@ -386,7 +386,8 @@ def main():
     if not only or "model" in only:
         start = time.time()
         try:
-            check = subprocess.run([sys.executable, "-m", "unittest", "-q", "model.test_model"], cwd=OE,
+            check = subprocess.run([sys.executable, "-m", "unittest", "-q", "model.test_model",
+                                    "model.test_registers_model"], cwd=OE,
                                    capture_output=True, text=True, timeout=300)
             returncode, errors = check.returncode, check.stderr
         except subprocess.TimeoutExpired:
