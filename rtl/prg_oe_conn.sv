@@ -132,6 +132,9 @@ module prg_oe_conn
   logic [SEQ_W-1:0] segment_end;
   logic [SEQ_W-1:0] window_scaled;
   logic [PAYLOAD_LENGTH_W-1:0] skip_bytes;
+  logic seq_below_rcv;
+  logic [SEQ_W+1:0] seq_past_window;
+  logic rst_in_window;
 
   always_comb begin
     ack_past_nxt  = i_summary.ack - nxt;
@@ -144,6 +147,13 @@ module prg_oe_conn
     window_scaled = SEQ_W'(i_summary.window) << scale;
     skip_bytes    = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
   end
+
+  // RST window compare, SEG.SEQ - rcv_nxt < W modulo 2^32. It is taken from one three-input
+  // difference in parallel with the borrow of SEG.SEQ - rcv_nxt rather than after it, so it fits
+  // the summary cycle and the pending ACK of a segment reaches its second cycle from flops.
+  assign seq_below_rcv   = i_summary.seq < rcv;
+  assign seq_past_window = {2'b00, i_summary.seq} - {2'b00, rcv} - (SEQ_W + 2)'(rst_window);
+  assign rst_in_window   = seq_past_window[SEQ_W+1] && !(seq_below_rcv && seq_past_window[SEQ_W]);
 
   logic segment_ok;
   logic has_ack;
@@ -169,6 +179,7 @@ module prg_oe_conn
   logic peer_reset;
   logic rst_ahead;
   logic syn_challenge;
+  logic challenge;
   logic set_pending;
 
   assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && !i_summary.stale
@@ -201,15 +212,15 @@ module prg_oe_conn
   assign out_of_order = data_step && has_data && !room_drop && !in_order && !starts_before;
   assign fin_empty = data_step && !has_data && in_order && !segment_fin_seen;
 
-  // RST and SYN. The RST window compare follows the subtraction, so it is made in the next
-  // cycle from registered values.
+  // RST and SYN
   assign peer_reset = segment_ok && has_rst && in_order;
   assign rst_ahead = segment_ok && has_rst && !in_order;
   assign syn_challenge = segment_ok && has_syn && !has_rst;
+  assign challenge = syn_challenge || (rst_ahead && rst_in_window);
 
   // An in-order FIN without data sets the pending ACK here, one with data through its data
   assign set_pending = (data_step && (has_data || !in_order || (has_fin && !segment_fin_seen)))
-      || (segment_normal && ack_above) || syn_challenge;
+      || (segment_normal && ack_above) || challenge;
 
   // DECISION AND DATA EVENTS
   logic decision_valid_r;
@@ -249,11 +260,8 @@ module prg_oe_conn
   logic late_has_fin_r;
   logic late_fin_empty_r;
   logic late_reset_r;
-  logic late_rst_ahead_r;
-  logic late_syn_r;
+  logic late_challenge_r;
   logic late_pending_r;
-  logic [SEQ_W-1:0] late_rst_offset_r;
-  logic [WINDOW_W-1:0] late_rst_window_r;
   logic [SEQ_W-1:0] late_seq_r;
   logic [SEQ_W-1:0] late_ack_number_r;
   logic [SEQ_W-1:0] late_window_scaled_r;
@@ -279,10 +287,7 @@ module prg_oe_conn
       late_has_fin_r       <= has_fin;
       late_fin_empty_r     <= fin_empty;
       late_reset_r         <= peer_reset;
-      late_rst_ahead_r     <= rst_ahead;
-      late_syn_r           <= syn_challenge;
-      late_rst_offset_r    <= seq_past_rcv;
-      late_rst_window_r    <= rst_window;
+      late_challenge_r     <= challenge;
       late_pending_r       <= set_pending;
       late_seq_r           <= i_summary.seq;
       late_ack_number_r    <= i_summary.ack;
@@ -301,13 +306,8 @@ module prg_oe_conn
   logic late_outstanding;
   logic recovered;
   logic late_fin;
-  logic late_challenge;
-  logic late_set_pending;
 
   assign late_fin = late_has_fin_r && (late_deliver_r || late_fin_empty_r);
-  assign late_challenge = late_syn_r
-      || (late_rst_ahead_r && late_rst_offset_r < SEQ_W'(late_rst_window_r));
-  assign late_set_pending = late_pending_r || late_challenge;
 
   assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
 
@@ -465,7 +465,7 @@ module prg_oe_conn
     assign reset_applied[conn] = reset_here;
     assign draining[conn] = state_r[conn] == CONN_DRAINING || drain_command[conn];
     assign pending[conn] = pending_r[conn];
-    assign pending_set[conn] = segment_here && late_set_pending;
+    assign pending_set[conn] = segment_here && late_pending_r;
     assign advance_applied[conn] = segment_here && late_advance_r;
     assign fast_here[conn] = segment_here && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
         && !go_back_r[conn] && !timeout_here[conn] && !closing;
@@ -551,14 +551,14 @@ module prg_oe_conn
           go_back_r[conn]   <= 1'b0;
           dup_count_r[conn] <= '0;
         end else begin
-          if (segment_here && late_set_pending) begin
+          if (segment_here && late_pending_r) begin
             pending_r[conn] <= 1'b1;
           end else if (clear_pending) begin
             pending_r[conn] <= 1'b0;
           end
 
           // An aborted frame never reached the peer, so an ACK it carried is still owed
-          if (aborted_frame && (pending_r[conn] || (segment_here && late_set_pending))) begin
+          if (aborted_frame && (pending_r[conn] || (segment_here && late_pending_r))) begin
             owed_r[conn] <= 1'b1;
           end else if (done_here && i_frame_done.good) begin
             owed_r[conn] <= 1'b0;
@@ -790,7 +790,7 @@ module prg_oe_conn
       events_r.fast_retransmit <= fast_here != '0;
       events_r.timeout         <= timeout_here != '0;
       events_r.peer_reset      <= late_applied && late_reset_r;
-      events_r.challenge       <= late_applied && late_challenge;
+      events_r.challenge       <= late_applied && late_challenge_r;
       events_r.fin             <= late_applied && late_fin;
       events_r.drained         <= drained_here != '0;
       events_r.failed          <= fail_here != '0;
