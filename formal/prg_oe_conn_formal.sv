@@ -53,6 +53,7 @@ module prg_oe_conn_formal
   logic          [CONNECTIONS-1:0] unused_retransmit_single;
   logic          [CONNECTIONS-1:0] unused_close;
   logic          [CONNECTIONS-1:0] unused_reset_select;
+  logic          [CONNECTIONS-1:0] unused_tick_close;
   close_reason_e                   unused_close_reason      [CONNECTIONS];
   logic                            unused_release_valid;
   ack_release_t                    unused_release;
@@ -86,6 +87,7 @@ module prg_oe_conn_formal
       .o_close            (unused_close),
       .o_close_reason     (unused_close_reason),
       .o_reset_select     (unused_reset_select),
+      .o_tick_close       (unused_tick_close),
       .o_release_valid    (unused_release_valid),
       .o_release          (unused_release),
       .o_decision_valid   (unused_decision_valid),

@@ -31,6 +31,7 @@ module prg_oe_conn
     output logic          [CONNECTIONS-1:0] o_close,
     output close_reason_e                   o_close_reason     [CONNECTIONS],
     output logic          [CONNECTIONS-1:0] o_reset_select,
+    output logic          [CONNECTIONS-1:0] o_tick_close,
     output logic                            o_release_valid,
     output ack_release_t                    o_release,
     output logic                            o_decision_valid,
@@ -244,13 +245,12 @@ module prg_oe_conn
     end
   end
 
-  assign o_decision_valid = decision_valid_r;
-  assign o_decision       = decision_r;
-  assign o_events         = events_r;
+  assign o_events = events_r;
 
   // SEGMENT, SECOND CYCLE
-  // The table writes of the segment happen in the next cycle from registered results. They
-  // are dropped when the connection closed in between or an ABORT of it comes now.
+  // The segment is applied in the next cycle from registered results: table writes, delivery
+  // and counts together. It has no effect when its connection closed in between or closes now
+  // by an ABORT, a failure or the end of a drain.
   logic late_valid_r;
   conn_mask_t late_select_r;
   logic late_advance_r;
@@ -262,6 +262,9 @@ module prg_oe_conn
   logic late_reset_r;
   logic late_challenge_r;
   logic late_pending_r;
+  logic late_trimmed_r;
+  logic late_out_of_order_r;
+  logic late_old_r;
   logic [SEQ_W-1:0] late_seq_r;
   logic [SEQ_W-1:0] late_ack_number_r;
   logic [SEQ_W-1:0] late_window_scaled_r;
@@ -289,6 +292,9 @@ module prg_oe_conn
       late_reset_r         <= peer_reset;
       late_challenge_r     <= challenge;
       late_pending_r       <= set_pending;
+      late_trimmed_r       <= trimmed;
+      late_out_of_order_r  <= out_of_order;
+      late_old_r           <= old_segment;
       late_seq_r           <= i_summary.seq;
       late_ack_number_r    <= i_summary.ack;
       late_window_scaled_r <= window_scaled;
@@ -298,7 +304,14 @@ module prg_oe_conn
     end
   end
 
+  conn_mask_t fail_here;
+  conn_mask_t drained_here;
+  conn_mask_t tick;
+  conn_mask_t fail_due;
+  conn_mask_t drain_due;
+  conn_mask_t late_reached;
   conn_mask_t late_here;
+  conn_mask_t late_applied_select;
   logic late_applied;
   logic [SEQ_W-1:0] late_nxt;
   logic [SEQ_W-1:0] late_recover;
@@ -309,13 +322,32 @@ module prg_oe_conn
 
   assign late_fin = late_has_fin_r && (late_deliver_r || late_fin_empty_r);
 
+  // The segment reaches a live connection that no command closes now. Its ACK and pending
+  // ACK go to the tick first, and it is applied unless the tick then fails the connection or
+  // ends its drain.
   assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
+  assign late_applied_select = late_here & ~(fail_here | drained_here);
+  assign late_applied = late_applied_select != '0;
 
   // A RST close of this cycle straight from the flops. The live and ABORT terms are left out,
   // because a connection that fails them is not sending or is closing anyway.
   assign o_reset_select = late_valid_r && late_reset_r ? late_select_r : '0;
-  assign late_applied = late_here != '0;
+
+  // The failure and the drain end of this cycle for the scheduler and the abort mark, from
+  // flops through a few gates. The live, ABORT and RST terms are left out: where they would
+  // clear a bit, an ABORT or RST closes the connection now or it is not live.
+  assign late_reached = late_valid_r ? late_select_r : '0;
+  assign o_tick_close = (fail_due & ~(late_advance_r ? late_reached : '0))
+      | (drain_due & ~(late_pending_r ? late_reached : '0));
   assign late_rcv = late_end_r + SEQ_W'(late_fin);
+
+  // A decision delivers only when its segment is applied in this cycle
+  always_comb begin
+    o_decision = decision_r;
+    o_decision.deliver = decision_r.deliver && late_applied;
+  end
+
+  assign o_decision_valid = decision_valid_r;
 
   // snd_nxt and the recover point can change between the two cycles, so they are read now
   always_comb begin
@@ -363,14 +395,12 @@ module prg_oe_conn
   conn_mask_t probe;
   conn_mask_t probe_wanted_r;
   conn_mask_t timeout_here;
-  conn_mask_t fail_here;
-  conn_mask_t drained_here;
   conn_mask_t go_back_here;
   conn_mask_t reset_applied;
   conn_mask_t draining;
   conn_mask_t pending;
   conn_mask_t pending_set;
-  conn_mask_t advance_applied;
+  conn_mask_t advance_here;
   conn_mask_t good_message;
   conn_mask_t probe_grant;
   conn_mask_t probe_wanted;
@@ -390,7 +420,7 @@ module prg_oe_conn
       .i_txbuf_empty  (i_txbuf_empty),
       .i_pending      (pending),
       .i_pending_set  (pending_set),
-      .i_advance      (advance_applied),
+      .i_advance      (advance_here),
       .i_advance_short(late_outstanding),
       .i_good_message (good_message),
       .i_probe_grant  (probe_grant),
@@ -406,7 +436,9 @@ module prg_oe_conn
       .o_drained      (drained_here),
       .o_fail         (fail_here),
       .o_timeout      (timeout_here),
-      .o_go_back      (go_back_here)
+      .o_go_back      (go_back_here),
+      .o_tick         (tick),
+      .o_fail_due     (fail_due)
   );
 
   // GOOD FRAME END
@@ -434,6 +466,7 @@ module prg_oe_conn
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
     logic segment_here;
+    logic segment_applied;
     logic grant_here;
     logic rollback_here;
     logic done_here;
@@ -446,6 +479,7 @@ module prg_oe_conn
     close_reason_e reason;
 
     assign segment_here = late_here[conn];
+    assign segment_applied = late_applied_select[conn];
     assign grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
         && i_grant_event.conn == CONN_W'(conn) && live[conn];
     assign probe_grant[conn] = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
@@ -464,10 +498,12 @@ module prg_oe_conn
     assign reset_here = segment_here && late_reset_r;
     assign reset_applied[conn] = reset_here;
     assign draining[conn] = state_r[conn] == CONN_DRAINING || drain_command[conn];
+    assign drain_due[conn] = tick[conn] && draining[conn] && i_txbuf_empty[conn]
+        && !pending_r[conn];
     assign pending[conn] = pending_r[conn];
     assign pending_set[conn] = segment_here && late_pending_r;
-    assign advance_applied[conn] = segment_here && late_advance_r;
-    assign fast_here[conn] = segment_here && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
+    assign advance_here[conn] = segment_here && late_advance_r;
+    assign fast_here[conn] = segment_applied && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
         && !go_back_r[conn] && !timeout_here[conn] && !closing;
     assign closing = abort_command[conn] || reset_here || drained_here[conn] || fail_here[conn];
 
@@ -551,29 +587,29 @@ module prg_oe_conn
           go_back_r[conn]   <= 1'b0;
           dup_count_r[conn] <= '0;
         end else begin
-          if (segment_here && late_pending_r) begin
+          if (segment_applied && late_pending_r) begin
             pending_r[conn] <= 1'b1;
           end else if (clear_pending) begin
             pending_r[conn] <= 1'b0;
           end
 
           // An aborted frame never reached the peer, so an ACK it carried is still owed
-          if (aborted_frame && (pending_r[conn] || (segment_here && late_pending_r))) begin
+          if (aborted_frame && (pending_r[conn] || (segment_applied && late_pending_r))) begin
             owed_r[conn] <= 1'b1;
           end else if (done_here && i_frame_done.good) begin
             owed_r[conn] <= 1'b0;
           end
-          if (segment_here && late_fin) begin
+          if (segment_applied && late_fin) begin
             fin_r[conn] <= 1'b1;
           end
-          if (segment_here && late_advance_r) begin
+          if (segment_applied && late_advance_r) begin
             dup_count_r[conn] <= '0;
-          end else if (segment_here && late_dup_r && dup_count_r[conn] != '1) begin
+          end else if (segment_applied && late_dup_r && dup_count_r[conn] != '1) begin
             dup_count_r[conn] <= dup_count_r[conn] + 1'b1;
           end
           if (go_back_here[conn]) begin
             go_back_r[conn] <= 1'b1;
-          end else if (segment_here && late_advance_r && recovered) begin
+          end else if (segment_applied && late_advance_r && recovered) begin
             go_back_r[conn] <= 1'b0;
           end
         end
@@ -611,15 +647,15 @@ module prg_oe_conn
         if (go_back_here[conn]) begin
           recover_r[conn] <= snd_nxt_r[conn];
         end
-        if (segment_here && late_advance_r) begin
+        if (segment_applied && late_advance_r) begin
           snd_una_r[conn] <= late_ack_number_r;
         end
-        if (segment_here && late_window_r) begin
+        if (segment_applied && late_window_r) begin
           snd_wnd_r[conn] <= late_window_scaled_r;
           snd_wl1_r[conn] <= late_seq_r;
           snd_wl2_r[conn] <= late_ack_number_r;
         end
-        if (segment_here && (late_deliver_r || late_fin)) begin
+        if (segment_applied && (late_deliver_r || late_fin)) begin
           rcv_nxt_r[conn] <= late_rcv;
         end
       end
@@ -725,6 +761,43 @@ module prg_oe_conn
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         live_before && !live[conn] |-> o_close[conn]);
 
+    // A segment applied in the close cycle or later would change the closed connection
+    no_segment_applied_at_close :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !live[conn] || abort_command[conn] || fail_here[conn] || drained_here[conn]
+        |-> !late_applied_select[conn]);
+
+    logic [SEQ_W-1:0] rcv_before;
+    logic [SEQ_W-1:0] una_before;
+    logic [SEQ_W-1:0] wnd_before;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rcv_before <= '0;
+        una_before <= '0;
+        wnd_before <= '0;
+      end else begin
+        rcv_before <= rcv_nxt_r[conn];
+        una_before <= snd_una_r[conn];
+        wnd_before <= snd_wnd_r[conn];
+      end
+    end
+
+    receive_fields_kept_at_close :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_close[conn] |-> rcv_nxt_r[conn] == rcv_before && snd_una_r[conn] == una_before
+        && snd_wnd_r[conn] == wnd_before && !pending_r[conn]);
+
+    // The close of this cycle given out is exact wherever no ABORT or RST closes the connection
+    tick_close_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !abort_command[conn] && !o_reset_select[conn]
+        |-> o_tick_close[conn] == (fail_here[conn] || drained_here[conn]));
+
+    tick_close_covers_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fail_here[conn] || drained_here[conn] |-> o_tick_close[conn]);
+
     ack_owed_with_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[conn] |-> pending_r[conn]);
 
@@ -781,10 +854,10 @@ module prg_oe_conn
     if (!i_rst_n) begin
       events_r <= '0;
     end else begin
-      events_r.delivered       <= deliver;
-      events_r.trimmed         <= trimmed;
-      events_r.out_of_order    <= out_of_order;
-      events_r.old_segment     <= old_segment;
+      events_r.delivered       <= late_applied && late_deliver_r;
+      events_r.trimmed         <= late_applied && late_trimmed_r;
+      events_r.out_of_order    <= late_applied && late_out_of_order_r;
+      events_r.old_segment     <= late_applied && late_old_r;
       events_r.acked           <= late_applied && late_advance_r;
       events_r.dup_ack         <= late_applied && late_dup_r;
       events_r.fast_retransmit <= fast_here != '0;
@@ -825,6 +898,25 @@ module prg_oe_conn
 
   one_tick_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(events_r.drained && events_r.failed));
+
+  // Delivery, the table writes and RX_DELIVERED of a segment all come from its second cycle
+  delivery_only_when_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid && o_decision.deliver
+      |-> late_applied_select == CONNECTIONS'(1) << CONN_BITS'(o_decision.conn) && late_deliver_r);
+
+  logic delivered_before;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_before <= 1'b0;
+    end else begin
+      delivered_before <= o_decision_valid && o_decision.deliver;
+    end
+  end
+
+  delivered_counted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) events_r.delivered == delivered_before);
 `endif
 
   // Fields that only the other units use

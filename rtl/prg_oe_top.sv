@@ -109,7 +109,8 @@ module prg_oe_top
   logic            [  CONNECTIONS-1:0] close;
   logic            [  CONNECTIONS-1:0] abort_select;
   logic            [  CONNECTIONS-1:0] reset_select;
-  logic            [  CONNECTIONS-1:0] close_now;  // ABORT or RST close of this cycle
+  logic            [  CONNECTIONS-1:0] tick_close;
+  logic            [  CONNECTIONS-1:0] close_now;  // close of this cycle, of any kind
   close_reason_e                       close_reason                                   [CONNECTIONS];
   logic            [  CONNECTIONS-1:0] retransmit_start;
   logic            [  CONNECTIONS-1:0] retransmit_single;
@@ -187,7 +188,7 @@ module prg_oe_top
 
   assign o_conn_ready = conn_established & conn_room;
   assign open_valid   = command_valid && command.kind == CONN_COMMAND_OPEN;
-  assign close_now    = abort_select | reset_select;
+  assign close_now    = abort_select | reset_select | tick_close;
 
   // TRANSMIT
   prg_oe_txin #(
@@ -426,6 +427,7 @@ module prg_oe_top
       .o_close            (close),
       .o_close_reason     (close_reason),
       .o_reset_select     (reset_select),
+      .o_tick_close       (tick_close),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -497,6 +499,20 @@ module prg_oe_top
       o_host_rx_tvalid && !i_host_rx_tready |=> o_host_rx_tvalid && $stable(
       {o_host_rx_tdata, o_host_rx_tkeep, o_host_rx_tlast, o_host_rx_tuser}
   ));
+
+  // Every close is known in its own cycle, so the scheduler and the abort mark can act on it
+  logic [CONNECTIONS-1:0] close_now_before;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_now_before <= '0;
+    end else begin
+      close_now_before <= close_now;
+    end
+  end
+
+  close_known_in_its_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (close & ~close_now_before) == '0);
 
   no_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_msg_tready && !o_verdict_ready

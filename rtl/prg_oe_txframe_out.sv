@@ -15,7 +15,7 @@ module prg_oe_txframe_out
     input logic i_mark_verdict,  // speculative message
     input logic [CONNECTIONS-1:0] i_kill_select,  // the frame's connection, none for host frames
     input logic [CONNECTIONS-1:0] i_close,
-    input logic [CONNECTIONS-1:0] i_close_now,  // ABORT or RST close of this cycle, from flops
+    input logic [CONNECTIONS-1:0] i_close_now,  // close of this cycle, of any kind
     input frame_done_t i_frame,  // report fields, good and late ignored
     output logic o_advance,
     // VERDICTS
@@ -107,10 +107,9 @@ module prg_oe_txframe_out
     end
   end
 
-  // A close in the cycle of the first offer still kills the frame, also an ABORT or RST
-  // taking effect in that cycle, whose pulse comes one cycle later. Its term comes from flops
-  // through one AND-OR level and joins the forced mark, so the verdict term keeps its single
-  // gate to the port.
+  // A close in the cycle of the first offer still kills the frame, also a close taking effect
+  // in that cycle, whose pulse comes one cycle later. Its term comes from flops through a few
+  // gates and joins the forced mark, so the verdict term keeps its single gate to the port.
   logic [CONNECTIONS-1:0] closing;
 
   assign closing = i_close | i_close_now;

@@ -147,7 +147,8 @@ class ConnModel:
         count = self.connections
         self.conns = [Connection() for _ in range(count)]
         self.timeouts = [TIMER_MAX] * BACKOFF_STEPS
-        self.segment = None  # results of the previous cycle's summary, written this cycle
+        self.segment = None  # results of the previous cycle's summary, applied this cycle
+        self.decision = None  # decision of the previous cycle's stored summary
         self.close_reason = [CLOSE_ABORT] * count
         self.out = Outputs(views=[conn.view() for conn in self.conns], retransmit_start=[0] * count,
                            retransmit_single=[0] * count, close=[0] * count, close_reason=[CLOSE_ABORT] * count)
@@ -229,32 +230,24 @@ class ConnModel:
                       close_reason=list(self.close_reason))
         events = out.events
 
-        # Second cycle of the previous summary
+        # Second cycle of the previous summary. The segment reaches a live connection that no
+        # command closes now; it is applied unless the tick below closes that connection.
         segment = self.segment
-        applied = segment is not None and old[segment["conn"]].live and not aborted[segment["conn"]]
-        seg_conn = segment["conn"] if applied else -1
-        if applied:
-            events["acked"] = int(segment["advance"])
-            events["dup_ack"] = int(segment["dup"])
-            events["peer_reset"] = int(segment["reset"])
-            events["challenge"] = int(segment["challenge"])
-            events["fin"] = int(segment["fin"])
-            if segment["advance"]:
-                out.release = dict(conn=seg_conn, bytes=segment["acked"])
+        decision = self.decision
+        reaching = segment is not None and old[segment["conn"]].live and not aborted[segment["conn"]]
+        seg_conn = segment["conn"] if reaching else -1
+        applied = False
 
         # First cycle of this summary
         self.segment = None
+        self.decision = None
         summary = inputs.summary
         if summary is not None:
             result = self.decide(summary, summary["conn"], aborted[summary["conn"]])
             if summary["stored"]:
-                out.decision = dict(deliver=int(result["deliver"]), conn=summary["conn"],
-                                    skip=result["skip"] if result["trimmed"] else 0,
-                                    bytes=result["bytes"] if result["trimmed"] else summary["payload_length"])
-            events["delivered"] = int(result["deliver"])
-            events["trimmed"] = int(result["trimmed"])
-            events["old_segment"] = int(result["old"])
-            events["out_of_order"] = int(result["out_of_order"])
+                self.decision = dict(deliver=int(result["deliver"]), conn=summary["conn"],
+                                     skip=result["skip"] if result["trimmed"] else 0,
+                                     bytes=result["bytes"] if result["trimmed"] else summary["payload_length"])
             if result["ok"]:
                 self.segment = result
 
@@ -286,7 +279,10 @@ class ConnModel:
             if expiry and outstanding:
                 events["timeout"] = 1
             closing = aborted[conn] or reset or drain_end or fail
-            fast = (segment_here and segment["dup"] and was.dup_count == 2 and not was.go_back
+            # A close at the tick of the segment's second cycle leaves the segment without effect
+            segment_applied = segment_here and not (drain_end or fail)
+            applied = applied or segment_applied
+            fast = (segment_applied and segment["dup"] and was.dup_count == 2 and not was.go_back
                     and not (expiry and outstanding) and not closing)
 
             # State and close
@@ -345,13 +341,13 @@ class ConnModel:
                     now.snd_nxt = (was.snd_nxt + frame["length"]) & MASK32
                 if go_back:
                     now.recover = was.snd_nxt
-                if advance:
+                if segment_applied and segment["advance"]:
                     now.snd_una = segment["ack"]
-                if segment_here and segment["window"]:
+                if segment_applied and segment["window"]:
                     now.snd_wnd = segment["window_scaled"]
                     now.wl1 = segment["seq"]
                     now.wl2 = segment["ack"]
-                if segment_here and (segment["deliver"] or segment["fin"]):
+                if segment_applied and (segment["deliver"] or segment["fin"]):
                     now.rcv_nxt = (segment["end"] + int(segment["fin"])) & MASK32
 
             # Flags and counts
@@ -359,7 +355,7 @@ class ConnModel:
                 now.pending_ack = now.fin_received = now.go_back = now.probe = now.dup_count = 0
                 now.ack_owed = 0
             else:
-                if segment_here and segment["pending"]:
+                if segment_applied and segment["pending"]:
                     now.pending_ack = 1
                 elif done and frame["good"] and frame["ack"] == was.rcv_nxt:
                     now.pending_ack = 0
@@ -369,15 +365,15 @@ class ConnModel:
                     now.ack_owed = 1
                 elif done and frame["good"]:
                     now.ack_owed = 0
-                if segment_here and segment["fin"]:
+                if segment_applied and segment["fin"]:
                     now.fin_received = 1
-                if advance:
+                if segment_applied and segment["advance"]:
                     now.dup_count = 0
-                elif segment_here and segment["dup"]:
+                elif segment_applied and segment["dup"]:
                     now.dup_count = min(3, was.dup_count + 1)
                 if go_back:
                     now.go_back = 1
-                elif advance and sdiff(segment["ack"], was.recover) >= 0:
+                elif segment_applied and segment["advance"] and sdiff(segment["ack"], was.recover) >= 0:
                     now.go_back = 0
                 if probe:
                     now.probe = 1
@@ -410,6 +406,22 @@ class ConnModel:
                 now.timer_ticks = self.timeouts[was.backoff]
             elif ticking and was.timer_running:
                 now.timer_ticks = was.timer_ticks - 1
+
+        # Delivery, writes and counts of the segment all come from its second cycle
+        if applied:
+            events["delivered"] = int(segment["deliver"])
+            events["trimmed"] = int(segment["trimmed"])
+            events["old_segment"] = int(segment["old"])
+            events["out_of_order"] = int(segment["out_of_order"])
+            events["acked"] = int(segment["advance"])
+            events["dup_ack"] = int(segment["dup"])
+            events["peer_reset"] = int(segment["reset"])
+            events["challenge"] = int(segment["challenge"])
+            events["fin"] = int(segment["fin"])
+            if segment["advance"]:
+                out.release = dict(conn=seg_conn, bytes=segment["acked"])
+        if decision is not None:
+            out.decision = dict(decision, deliver=int(decision["deliver"] and applied))
 
         # Timeouts by backoff, seen by the timers one cycle after the setting
         self.timeouts = [timeout_ticks(config["timeout"], step) for step in range(BACKOFF_STEPS)]

@@ -77,6 +77,7 @@ module prg_oe_conn_tb
       .o_close            (o_close),
       .o_close_reason     (close_reason),
       .o_reset_select     (),
+      .o_tick_close       (),
       .o_release_valid    (o_release_valid),
       .o_release          (o_release),
       .o_decision_valid   (o_decision_valid),

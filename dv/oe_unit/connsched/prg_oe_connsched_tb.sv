@@ -47,6 +47,7 @@ module prg_oe_connsched_tb
   logic           [CONNECTIONS-1:0] resend_owed;
   logic           [CONNECTIONS-1:0] close;
   logic           [CONNECTIONS-1:0] reset_select;
+  logic           [CONNECTIONS-1:0] tick_close;
   close_reason_e                    close_reason      [CONNECTIONS];
   logic           [CONNECTIONS-1:0] retransmit_start;
   logic           [CONNECTIONS-1:0] retransmit_single;
@@ -69,7 +70,7 @@ module prg_oe_connsched_tb
       .i_verdict_state    (verdict_state),
       .i_conn_view        (conn_view),
       .i_close            (close),
-      .i_close_now        (reset_select),
+      .i_close_now        (reset_select | tick_close),
       .i_end_valid        (end_valid),
       .i_end              (msg_end),
       .i_host_pending     (host_pending),
@@ -113,6 +114,7 @@ module prg_oe_connsched_tb
       .o_close            (close),
       .o_close_reason     (close_reason),
       .o_reset_select     (reset_select),
+      .o_tick_close       (tick_close),
       .o_release_valid    (release_valid),
       .o_release          (release_bytes),
       .o_decision_valid   (decision_valid),
@@ -225,6 +227,7 @@ module prg_oe_connsched_tb
     bit           challenge;
     bit           fin;
     bit           dup;
+    conn_events_t data_events;    // delivered, trimmed, old or out of order
   } segment_effect_t;
 
   message_t messages[MAX_MESSAGES];
@@ -598,8 +601,8 @@ module prg_oe_connsched_tb
     end
   endtask
 
-  // The delivery decision and the data counts follow the summary by one cycle; the table
-  // writes, the release and the ACK count by two.
+  // The delivery decision follows the summary by one cycle; the table writes, the release and
+  // every count by two.
   task automatic apply_summary(conn_model_t old);
     int conn = int'(summary.conn);
     bit good = summary.checksum_ok && summary.fcs_ok && old.established;
@@ -688,18 +691,18 @@ module prg_oe_connsched_tb
       expected_decision.bytes = PAYLOAD_LENGTH_W'(start + payload);
       count_trim++;
     end else if (start + payload <= 0) begin
-      expected_conn_events.old_segment = 1'b1;
+      arriving.data_events.old_segment = 1'b1;
       count_old++;
     end else begin
-      expected_conn_events.out_of_order = 1'b1;
+      arriving.data_events.out_of_order = 1'b1;
       count_out_of_order++;
     end
     if (deliver) begin
       arriving.fin = summary.flags[TCP_FIN];
       arriving.fields.rcv = summary.seq + 32'(payload) + 32'(arriving.fin);
       expected_decision.deliver = 1'b1;
-      expected_conn_events.delivered = 1'b1;
-      expected_conn_events.trimmed = trimmed;
+      arriving.data_events.delivered = 1'b1;
+      arriving.data_events.trimmed = trimmed;
       count_deliver++;
     end
   endtask
@@ -715,6 +718,10 @@ module prg_oe_connsched_tb
     model[conn].rcv = effect.fields.rcv;
     if (effect.pending) model[conn].pending = 1'b1;
     if (effect.fin) model[conn].fin = 1'b1;
+    expected_conn_events.delivered = effect.data_events.delivered;
+    expected_conn_events.trimmed = effect.data_events.trimmed;
+    expected_conn_events.old_segment = effect.data_events.old_segment;
+    expected_conn_events.out_of_order = effect.data_events.out_of_order;
     expected_conn_events.fin = effect.fin;
     expected_conn_events.challenge = effect.challenge;
     expected_conn_events.dup_ack = effect.dup;

@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from conn_model import (
     ABORT,
@@ -141,6 +141,9 @@ class ConnBench:
                         txbuf_empty=list(self.empty), heads=[dict(head) for head in self.heads], command=command,
                         grant_event=grant, rollback=rollback, frame_done=frame_done, summary=summary)
         expected = self.model.step(inputs)
+        # The decision of a segment's second cycle depends on that cycle's commands and tick
+        await Timer(1, unit="ns")
+        self.compare_decision(expected)
         await FallingEdge(dut.i_clk)
         self.cycle += 1
         self.time += 1
@@ -189,6 +192,9 @@ class ConnBench:
             self.fail(f"release valid {release_valid}, expected {expected.release}")
         elif release_valid and RELEASE.unpack(int(dut.o_release.value)) != expected.release:
             self.fail(f"release {RELEASE.unpack(int(dut.o_release.value))}, expected {expected.release}")
+
+    def compare_decision(self, expected):
+        dut = self.dut
         decision_valid = int(dut.o_decision_valid.value)
         if decision_valid != (expected.decision is not None):
             self.fail(f"decision valid {decision_valid}, expected {expected.decision}")
@@ -515,9 +521,9 @@ async def fin(dut):
     # Retransmitted FIN, then data after it
     await bench.send(conn, seq=rcv - 21, flags=TCP_ACK | TCP_FIN, payload=20)
     bench.expect("rcv_nxt after an old FIN", bench.view(conn).rcv_nxt, rcv)
-    first = await bench.step(summary=bench.segment(conn, seq=rcv, payload=30))
-    await bench.step()
-    bench.expect("delivery after a FIN", first.decision["deliver"], 0)
+    await bench.step(summary=bench.segment(conn, seq=rcv, payload=30))
+    second = await bench.step()
+    bench.expect("delivery after a FIN", second.decision["deliver"], 0)
     bench.expect("rcv_nxt after data following a FIN", bench.view(conn).rcv_nxt, rcv)
     bench.expect("pending ACK after data following a FIN", bench.view(conn).pending_ack, 1)
     # FIN without data on another connection
@@ -742,6 +748,64 @@ async def drain_waits_for_ack(dut):
 
 
 @cocotb.test()
+async def segment_meets_tick_close(dut):
+    """A segment whose second cycle falls in or after the tick of a failure or a drain end has no
+    effect: no delivery, no rcv_nxt or window change, no counts. One a cycle earlier is applied
+    whole. A segment that sets the pending ACK in the tick holds the drain instead."""
+    bench = await start(dut, "tick_close", timeout=1, backoff_limit=0, retry_limit=0)
+    conn = 1
+
+    async def meet(distance, **segment):
+        """Summary `distance` cycles before the tick; returns the decision and the counts."""
+        while bench.next_tick(conn) != distance:
+            await bench.step()
+        rcv = bench.view(conn).rcv_nxt
+        await bench.step(summary=bench.segment(conn, **segment))
+        second = await bench.step()
+        delivered = second.events["delivered"]
+        await bench.steps(3)
+        return second.decision, delivered, rcv
+
+    # Failure at the retry limit
+    for distance, applied in ((2, True), (1, False), (0, False)):
+        await bench.open(conn)
+        while bench.next_tick(conn) < 20:
+            await bench.step()
+        await bench.send_message(conn, 32)
+        decision, delivered, rcv = await meet(distance, payload=20)
+        what = f"a segment {distance} cycles before a failing tick"
+        bench.expect(f"state after {what}", bench.seen[conn]["state"], FAILED)
+        bench.expect(f"delivery of {what}", decision["deliver"], int(applied))
+        bench.expect(f"delivered count of {what}", delivered, int(applied))
+        bench.expect(f"rcv_nxt after {what}", bench.seen[conn]["rcv_nxt"], (rcv + 20 * applied) & MASK32)
+
+    # Drain end with an empty send buffer
+    bench.empty[conn] = 1
+    cases = ((0, dict(payload=20), False, CLOSED), (1, dict(payload=20), True, DRAINING),
+             (1, dict(window=77), False, CLOSED))
+    for distance, segment, applied, state in cases:
+        await bench.open(conn)
+        while bench.next_tick(conn) < 20:
+            await bench.step()
+        await bench.step(command=dict(kind=DRAIN, conn=conn))
+        wnd = bench.view(conn).snd_wnd
+        decision, delivered, rcv = await meet(distance, **segment)
+        what = f"a segment {distance} cycles before a drain tick"
+        bench.expect(f"state after {what}", bench.seen[conn]["state"], state)
+        if "payload" in segment:
+            bench.expect(f"delivery of {what}", decision["deliver"], int(applied))
+            bench.expect(f"delivered count of {what}", delivered, int(applied))
+            bench.expect(f"rcv_nxt after {what}", bench.seen[conn]["rcv_nxt"], (rcv + 20 * applied) & MASK32)
+        else:
+            bench.expect(f"snd_wnd after {what}", bench.seen[conn]["snd_wnd"], 77 if applied else wnd)
+        if state == DRAINING:
+            bench.expect(f"pending ACK after {what}", bench.seen[conn]["pending_ack"], 1)
+            await bench.step(command=dict(kind=ABORT, conn=conn))
+    bench.empty[conn] = 0
+    bench.finish()
+
+
+@cocotb.test()
 async def stale_events(dut):
     """A stale summary has no effect, and a stored one is not delivered; a stale frame end changes
     no sequence field, pending ACK or timer."""
@@ -770,11 +834,11 @@ async def stale_events(dut):
             bench.expect(f"{name} event after {what}", value, 0)
         bench.expect(f"release after {what}", second.release, None)
         bench.expect(f"retransmission after {what}", second.retransmit_start[conn], 0)
-        return first
+        return second
 
-    first = await stale("data with an advancing ACK and FIN", ack=una + 64, window=100, payload=40,
+    second = await stale("data with an advancing ACK and FIN", ack=una + 64, window=100, payload=40,
                         flags=TCP_ACK | TCP_PSH | TCP_FIN)
-    bench.expect("decision of a stale stored segment", first.decision, dict(deliver=0, conn=conn, skip=0, bytes=40))
+    bench.expect("decision of a stale stored segment", second.decision, dict(deliver=0, conn=conn, skip=0, bytes=40))
     await bench.step()
     unchanged("a stale data segment")
     await stale("a trimmed segment", seq=rcv - 4, payload=20)
@@ -940,8 +1004,8 @@ async def random_traffic(dut):
 
 
 TESTS = ["timer_backoff_failure", "ack_meets_expiry", "duplicate_acks", "window_probe", "rst_and_syn", "fin",
-         "drain_and_abort", "ack_meets_frame_end", "owed_ack", "drain_waits_for_ack", "stale_events",
-         "random_traffic"]
+         "drain_and_abort", "ack_meets_frame_end", "owed_ack", "drain_waits_for_ack", "segment_meets_tick_close",
+         "stale_events", "random_traffic"]
 CONFIGS = {
     "small": dict(CONNECTIONS=4),
     "default": dict(CONNECTIONS=8),
