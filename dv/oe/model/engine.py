@@ -74,6 +74,7 @@ CLASSIFY_BEATS = 3
 OVERSIZE_BEATS = 95
 FRAME_LAG = 4
 SETTLE = 48
+APPLY_LAG = 3  # a segment is applied in the third cycle after its last beat
 
 
 LARGEST_FRAME_WORDS = words(MAX_FRAME_BYTES)
@@ -126,6 +127,11 @@ class History:
         first = max(0, bisect.bisect_right(self.cycles, low) - 1)
         last = max(0, bisect.bisect_right(self.cycles, high) - 1)
         return self.values[first : last + 1]
+
+    def copy(self):
+        twin = History(self.cycles[0], self.values[0])
+        twin.cycles, twin.values = list(self.cycles), list(self.values)
+        return twin
 
     def when(self, value):
         """The cycles in which the value held, as text."""
@@ -232,6 +238,7 @@ class Connection:
         self.old_frames = 0  # frames of the previous generation that may still end on the MAC stream
         self.drain_low = None  # first tick at which a drain may have ended
         self.loose = set()  # registers whose value the model cannot fix after an undecided meeting
+        self.unapplied = []  # UnappliedSegment of each good segment the engine may not have applied yet
 
     def clear_recovery(self):
         self.timer = Timer()
@@ -343,6 +350,44 @@ class Connection:
             word |= (self.retries & 0xF) << STATE_RETRIES_SHIFT
             word |= (self.backoff & 0xF) << STATE_BACKOFF_SHIFT
         return word
+
+
+# Counters a segment changes only when it is applied
+SEGMENT_COUNTERS = (
+    Counter.RX_DELIVERED,
+    Counter.RX_TRIMMED,
+    Counter.RX_OLD,
+    Counter.RX_OUT_OF_ORDER,
+    Counter.RX_FINS,
+    Counter.RX_CHALLENGES,
+    Counter.ACKS,
+    Counter.MSG_ACKED,
+    Counter.DUP_ACKS,
+    Counter.FAST_RETRANSMITS,
+)
+
+
+class UnappliedSegment:
+    """The connection as it stood before a good segment that the model took at its last beat, kept until the
+    engine applies the segment, so that a close before then can take the segment back."""
+
+    def __init__(self, conn, last_cycle, counters):
+        self.last_cycle = last_cycle
+        self.rcv_nxt = conn.rcv_nxt
+        self.rcv_history = conn.rcv_history.copy()
+        self.pending_history = conn.pending_history.copy()
+        self.pending_set_cycle = conn.pending_set_cycle
+        self.fin_received = conn.fin_received
+        self.snd_una, self.snd_wnd, self.wl1, self.wl2 = conn.snd_una, conn.snd_wnd, conn.wl1, conn.wl2
+        self.edge_history = conn.edge_history.copy()
+        self.sent = [(m, m.end_cycle) for m in conn.buffer if m.end == SENT]
+        self.before = [counters[k] for k in SEGMENT_COUNTERS] + [counters[Counter.TIMEOUTS]]
+        self.changes = {}
+        self.packet = None
+
+    @property
+    def applied_cycle(self):
+        return self.last_cycle + APPLY_LAG
 
 
 class StoredSegment:
@@ -567,10 +612,25 @@ class EngineModel:
             conn.backoff = min(conn.backoff + 1, self.backoff_limit)
             self._start_timer(conn, low, high, probe=True)
 
+    def _tick_failures(self):
+        """Failures decided in this cycle's tick. They take effect after the message input of the cycle, as a
+        command does, and ahead of its frames and segments."""
+        for conn in self.conns:
+            timer = conn.timer
+            if not (conn.live and timer.running and self.cycle == timer.expire_high):
+                continue
+            if conn.snd_una != conn.snd_nxt and conn.retries + 1 > self.retry_limit:
+                self._expire(conn)
+
     def _drain_tick(self, conn, cycle):
         _, low_desc, _, high_desc = self._buffer_use(conn.index, cycle)
-        # The engine applies a segment's pending ACK and a frame end's clear some cycles after the model records them.
-        recent = conn.pending_history.between(cycle - RX_LAG, cycle)
+        # Segments applied in this tick or later are not seen by it, and one applied before it has set the pending
+        # ACK at a known cycle. A frame end's clear comes some cycles after the model records it.
+        waiting = [entry for entry in conn.unapplied if entry.applied_cycle >= cycle]
+        history = waiting[0].pending_history if waiting else conn.pending_history
+        if history.last == PENDING_SET:
+            return
+        recent = history.between(cycle - RX_LAG, cycle)
         surely_clear = all(state == PENDING_CLEAR for state in recent)
         maybe_clear = any(state != PENDING_SET for state in recent)
         if high_desc == 0 and surely_clear and not self._unended(conn):
@@ -667,6 +727,7 @@ class EngineModel:
 
     def csr_write(self, cycle, address, data, strobe, resp):
         """A write whose BVALID is first asserted in this cycle."""
+        self._tick_failures()
         allowed = self.expected_write_response(address, data, strobe)
         if resp not in allowed:
             self.error(f"write {address:#05x} <= {data:#010x} strobe {strobe:#x} answered {resp}, expected {sorted(allowed)}")
@@ -747,6 +808,12 @@ class EngineModel:
         conn.drain_low = None
         self.active()
 
+        # Segments not yet applied at the close
+        waiting = [entry for entry in conn.unapplied if entry.applied_cycle >= high]
+        if waiting:
+            self._take_back(conn, waiting)
+        conn.unapplied = []
+
         # Message in progress on the input, or dropped for its framing in the cycle of the close
         m = self.current
         if self.input_state == "message" and m is not None and m.conn == c and m.generation == conn.generation:
@@ -814,8 +881,9 @@ class EngineModel:
         if undecided:
             conn.loose.update({ConnReg.SND_UNA, ConnReg.SND_NXT, ConnReg.SND_GNT, ConnReg.RCV_NXT, ConnReg.SND_WND})
         elif conn.last_rx_visible + RX_LAG > low:
-            # A segment classified before the close and applied after it changes nothing, and the model applied it.
-            conn.loose.update({ConnReg.SND_UNA, ConnReg.RCV_NXT, ConnReg.SND_WND})
+            # Segments that met the close were taken back, but the window and ACK fields of those applied just
+            # before it are compared loosely.
+            conn.loose.update({ConnReg.SND_UNA, ConnReg.SND_WND})
         if drain:
             self.irq(Irq.DRAIN_ENDED)
         elif state == State.RESET:
@@ -824,6 +892,33 @@ class EngineModel:
         elif state == State.FAILED:
             self.irq(Irq.FAILED)
         self.notify("close", (c, state, low, high))
+
+    def _take_back(self, conn, waiting):
+        """Undo segments that a close met before they were applied: they have no effect at all."""
+        first = waiting[0]
+        conn.rcv_nxt = first.rcv_nxt
+        conn.rcv_history = first.rcv_history
+        conn.pending_history = first.pending_history
+        conn.pending_set_cycle = first.pending_set_cycle
+        conn.fin_received = first.fin_received
+        conn.snd_una, conn.snd_wnd, conn.wl1, conn.wl2 = first.snd_una, first.snd_wnd, first.wl1, first.wl2
+        conn.edge_history = first.edge_history
+        for m, end_cycle in first.sent:
+            if m.end == ACKED:
+                m.end, m.end_cycle = SENT, end_cycle
+                m.release_cycle = m.release_high = None
+        for entry in waiting:
+            for k, amount in entry.changes.items():
+                self.counters[k] = max(0, self.counters[k] - amount)
+            if entry.changes.get(Counter.RX_FINS):
+                self.irq_loose |= 1 << Irq.PEER_FIN
+            packet = entry.packet
+            if packet is not None and packet in self.app_expected:
+                self.app_expected.remove(packet)
+                packet.stored.delivers = False
+                packet.stored.words_low = 0
+                packet.stored.done_cycle = packet.stored.last_cycle
+            self.notify("segment_taken_back", (conn.index, entry.last_cycle))
 
     def read_value(self, address, sample_cycle):
         """(value, response, check): check is True for an exact value, False where the value moves with traffic
@@ -940,6 +1035,10 @@ class EngineModel:
         transfer = valid and ready
         if transfer:
             self.active()
+        self._message_input(cycle, transfer, data, user, last, conn_ready)
+        self._tick_failures()
+
+    def _message_input(self, cycle, transfer, data, user, last, conn_ready):
         if self.input_state == "message":
             m = self.current
             if not transfer:
@@ -1264,6 +1363,7 @@ class EngineModel:
 
     def tx_frame(self, first_cycle, last_offer_cycle, end_cycle, data, abort):
         """A frame on the MAC transmit stream, reported in the cycle of its last transfer."""
+        self._tick_failures()
         self.active()
         data = bytes(data)
         if self.host_tx and self.host_tx[0].data == data:
@@ -1899,6 +1999,7 @@ class EngineModel:
 
     def rx_frame(self, first_cycle, last_cycle, data, fcs_bad):
         """A frame on the MAC receive input, reported at its last beat."""
+        self._tick_failures()
         self.active()
         data = bytes(data)
         self.count(Counter.RX_FRAMES)
@@ -1962,6 +2063,7 @@ class EngineModel:
                 self.app_fifo[-1].done_cycle = last_cycle
             self.notify("rx_stale", (conn.index, segment))
             return
+        undo = UnappliedSegment(conn, last_cycle, self.counters) if good else None
         if not room:
             self.count(Counter.RX_DROP_APP_ROOM)
             self.irq(Irq.RX_ROOM)
@@ -1970,6 +2072,7 @@ class EngineModel:
                 self._rx_ack(conn, segment, visible)
                 if conn.live:
                     self._set_pending(conn, visible)
+                self._hold_unapplied(conn, undo)
             return
         if not declared:
             stored = StoredSegment(first_cycle, last_cycle, 0, 0, False)
@@ -1988,12 +2091,28 @@ class EngineModel:
                 delivered = self._rx_data(conn, segment, visible)
             elif conn.live:
                 self._set_pending(conn, visible)
+        packet = None
         if delivered:
             stored.delivers = True
-            self.app_expected.append(ExpectedPacket(conn.index, delivered, last_cycle, stored))
+            packet = ExpectedPacket(conn.index, delivered, last_cycle, stored)
+            self.app_expected.append(packet)
         else:
             stored.done_cycle = last_cycle
+        self._hold_unapplied(conn, undo, packet)
         self.notify("rx_segment", (conn.index, segment, good, delivered))
+
+    def _hold_unapplied(self, conn, undo, packet=None):
+        if undo is None or not conn.live:
+            return
+        after = [self.counters[k] for k in SEGMENT_COUNTERS] + [self.counters[Counter.TIMEOUTS]]
+        conn.unapplied = [entry for entry in conn.unapplied if entry.applied_cycle >= self.cycle]
+        if after[-1] != undo.before[-1]:
+            # The segment met an expiry that the model took with it; a close after both keeps the loose reading.
+            conn.unapplied = []
+            return
+        undo.changes = {k: a - b for k, a, b in zip(SEGMENT_COUNTERS, after, undo.before) if a != b}
+        undo.packet = packet
+        conn.unapplied.append(undo)
 
     def _tuple_of(self, conn, data):
         data = bytes(data)

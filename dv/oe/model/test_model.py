@@ -1085,7 +1085,7 @@ class ModelTest(unittest.TestCase):
 
     def test_retry_limit_fails_the_connection(self):
         # RETRY_LIMIT 1: the first expiry (cycle 513) goes back, the second (backoff 1, 4 ticks later, in cycle
-        # 1537) passes the limit and the connection fails with both messages held.
+        # 1537) passes the limit and the connection fails in that tick with both messages held.
         bench = self.timed_bench(limits=0x105)
         m = bench.model
         bench.sent(0, b"a" * 64)
@@ -1093,7 +1093,7 @@ class ModelTest(unittest.TestCase):
         bench.idle_until(514)
         bench.engine_frame(0, b"a" * 64, 516, seq=SND_START)
         bench.engine_frame(0, b"b" * 32, bench.cycle, seq=SND_START + 64)
-        bench.idle_until(1538)
+        bench.idle_until(1537)
         self.assertEqual(m.conns[0].state, State.ESTABLISHED)
         bench.step()
         self.assertEqual(m.conns[0].state, State.FAILED)
@@ -1578,7 +1578,8 @@ class ModelTest(unittest.TestCase):
         m = bench.model
         bench.setup(0)
         bench.sent(0, b"a" * 64)
-        bench.ack(0, SND_START + 64)
+        last = bench.ack(0, SND_START + 64)
+        bench.idle_until(last + 4)
         bench.command(Opcode.ABORT, 0)
         self.assertEqual(m.counter_range(Counter.MSG_ACKED), (0, 1))
         self.assertEqual(m.counter_range(Counter.MSG_DISCARDED_ABORT), (0, 1))
@@ -1587,6 +1588,117 @@ class ModelTest(unittest.TestCase):
         self.assertIsInstance(check, Check)
         self.assertEqual(list(check.values), [0, 1])
         self.assertEqual(m.messages[0].end, ACKED)
+
+    # CLOSES AND SEGMENTS NOT YET APPLIED
+
+    def test_abort_meets_a_segment_before_or_after_its_application(self):
+        # A segment whose last beat is in cycle R is applied in R + 3. An ABORT answered in R + 3 or earlier
+        # leaves it without effect, and one answered in R + 4 finds it applied.
+        for offset in range(1, 7):
+            with self.subTest(offset=offset):
+                bench = Bench()
+                m = bench.model
+                bench.setup(0)
+                last = bench.ack(0, SND_START, payload=b"d" * 20)
+                bench.idle_until(last + offset)
+                self.assertEqual(bench.command(Opcode.ABORT, 0), [Resp.OKAY])
+                applied = offset > 3
+                self.assertEqual(len(m.app_expected), int(applied))
+                self.assertEqual(m.conns[0].rcv_nxt, RCV_START + 20 * applied)
+                self.assertEqual(m.counters[Counter.RX_DELIVERED], int(applied))
+                self.assertEqual(m.counters[Counter.RX_APP_SEGMENTS], 1)
+                self.assertNotIn(ConnReg.RCV_NXT, m.conns[0].loose)
+                if applied:
+                    m.app_packet(last + 4, last + 5, 0, b"d" * 20)
+                m.last_activity = -1000
+                value, _, exact = m.read_value(conn_address(0, ConnReg.RCV_NXT), bench.cycle + 60)
+                self.assertEqual((value, exact), (RCV_START + 20 * applied, True))
+                self.assertClean(bench)
+
+    def test_abort_takes_back_an_ack_not_yet_applied(self):
+        # The ACK of A is taken back by the ABORT in R + 2, so A is discarded, not acknowledged.
+        bench = Bench()
+        m = bench.model
+        bench.setup(0)
+        bench.sent(0, b"a" * 64)
+        last = bench.ack(0, SND_START + 64)
+        bench.idle_until(last + 2)
+        bench.command(Opcode.ABORT, 0)
+        self.assertEqual(m.counter_range(Counter.MSG_ACKED), (0, 0))
+        self.assertEqual(m.counter_range(Counter.MSG_DISCARDED_ABORT), (1, 1))
+        self.assertEqual(m.counters[Counter.ACKS], 0)
+        self.assertEqual(m.conns[0].snd_una, SND_START)
+        self.assertEqual(m.conservation(), 0)
+        self.assertClean(bench)
+
+    def test_failure_takes_effect_at_its_tick(self):
+        # RETRANSMIT_TIMEOUT 1 and RETRY_LIMIT 0: A ends good before cycle 250, so its timer expires and the
+        # connection fails in connection 0's tick of cycle 257. A frame whose last beat is first offered in that
+        # cycle must carry the abort mark; one offered in cycle 256 and taken in 257 may end good.
+        for stall, abort, clean in ((0, False, False), (0, True, True), (1, False, True)):
+            with self.subTest(stall=stall, abort=abort):
+                bench = self.timed_bench(timeout=1, limits=0)
+                m = bench.model
+                bench.sent(0, b"a" * 16)
+                self.assertEqual((m.conns[0].timer.expire_low, m.conns[0].timer.expire_high), (257, 257))
+                bench.idle_until(238)
+                bench.message(0, b"b" * 64)
+                bench.idle_until(256)
+                self.assertEqual(m.conns[0].state, State.ESTABLISHED)
+                bench.engine_frame(0, b"b" * 64, 250 - stall, seq=SND_START + 16, abort=abort, stall=stall)
+                self.assertEqual(m.conns[0].state, State.FAILED)
+                self.assertEqual(m.conns[0].close_high, 257)
+                self.assertEqual(m.counters[Counter.MSG_DISCARDED_FAILED], 2)
+                if clean:
+                    self.assertClean(bench)
+                else:
+                    self.assertErrors(bench, "ended without the abort mark")
+
+    def test_failure_meets_a_segment_before_or_after_its_application(self):
+        # The failure in cycle 257 leaves a segment whose last beat is in cycle 254 or later without effect.
+        for before in range(0, 7):
+            with self.subTest(before=before):
+                bench = self.timed_bench(timeout=1, limits=0)
+                m = bench.model
+                bench.sent(0, b"a" * 16)
+                bench.idle_until(257 - before - 4)
+                last = bench.ack(0, SND_START, payload=b"d" * 20)
+                self.assertEqual(last, 257 - before)
+                bench.idle_until(260)
+                applied = before > 3
+                self.assertEqual(m.conns[0].state, State.FAILED)
+                self.assertEqual(len(m.app_expected), int(applied))
+                self.assertEqual(m.conns[0].rcv_nxt, RCV_START + 20 * applied)
+                self.assertEqual(m.counters[Counter.RX_DELIVERED], int(applied))
+                self.assertEqual(m.counters[Counter.MSG_DISCARDED_FAILED], 1)
+                self.assertClean(bench)
+
+    def test_drain_end_meets_a_segment_before_or_after_its_application(self):
+        # An idle draining connection ends its drain in the tick of cycle 257 unless a segment applied before
+        # that tick has set the pending ACK. One applied in the tick or later has no effect.
+        for before in range(0, 7):
+            with self.subTest(before=before):
+                bench = self.timed_bench(timeout=100)
+                m = bench.model
+                bench.command(Opcode.DRAIN, 0)
+                bench.idle_until(257 - before - 4)
+                last = bench.ack(0, SND_START, payload=b"d" * 20)
+                self.assertEqual(last, 257 - before)
+                bench.idle_until(258)
+                applied = before > 3
+                self.assertEqual(m.conns[0].state, State.DRAINING if applied else State.CLOSED)
+                self.assertIsNone(m.conns[0].drain_low)
+                self.assertEqual(len(m.app_expected), int(applied))
+                self.assertEqual(m.conns[0].rcv_nxt, RCV_START + 20 * applied)
+                self.assertEqual(m.counters[Counter.RX_DELIVERED], int(applied))
+                self.assertClean(bench)
+                if applied:
+                    self.assertEqual(m.conns[0].pending, PENDING_SET)
+                    m.app_packet(last + 4, last + 5, 0, b"d" * 20)
+                    bench.engine_frame(0, b"", 300, ack=RCV_START + 20)
+                    bench.idle_until(514)
+                    self.assertEqual(m.conns[0].state, State.CLOSED)
+                    self.assertClean(bench)
 
     # RULES OF THE LATEST SPECIFICATION
 

@@ -14,8 +14,9 @@ from model.registers import (
     counter_address,
 )
 from tb.env import Env, budget_ns
-from model.packets import beats
-from test_meets import HELD, peer_ack, receive_at, send_messages_at
+from tb.lifecycle import FrameTap, IrqWatch, MacStall, command_at, write_lead
+from model.packets import HEADER_BYTES, MASK32, beats, seq_diff
+from test_meets import HELD, drive_verdict, peer_ack, receive_at, send_messages_at
 from test_recovery import (
     START_SLACK,
     counters,
@@ -351,4 +352,319 @@ async def abort_meets_segment(dut):
     assert any(delivered) and not all(delivered), f"the sweep did not cross the close ({delivered})"
     await env.quiesce()
     await env.check_registers()
+    env.finish()
+
+
+# CLOSES AT A TICK AND IN THE CYCLES AROUND A SEGMENT'S APPLICATION
+
+APPLY_LAG = 3  # a segment whose last beat is in cycle R is applied in R + 3
+
+
+def stream_segment(env, peer_end, size, ack):
+    """New bytes of the peer's stream with a chosen ACK field, so the segment can leave snd_una where it is."""
+    payload = env.random_payload(size)
+    seq = peer_end.snd_nxt
+    peer_end.stream += payload
+    peer_end.snd_nxt = (seq + size) & MASK32
+    peer_end.ack_due = None
+    return env.peer.segment(peer_end, seq, payload, ack=ack)
+
+
+async def segment_outcome(env, tap, c, seq, size, delivered_before, counted_before, since):
+    """(app bytes, RCV_NXT advance, RX_DELIVERED advance, ACK frames covering the segment) after a segment."""
+    app = len(env.app_bytes.get(c, b"")) - delivered_before
+    rcv_nxt, _ = await env.read(conn_address(c, ConnReg.RCV_NXT))
+    counted = await env.read_counter(Counter.RX_DELIVERED) - counted_before
+    covering = [
+        f for f in tap.of(c, since) if not f[4] and seq_diff(f[3].ack, (seq + size) & MASK32) >= 0
+    ]
+    return app, (rcv_nxt - seq) & MASK32, counted, covering
+
+
+def judge(name, applied, size, outcome):
+    """Empty when the segment had the effect the close rule gives, else a line saying what differed."""
+    app, advance, counted, _ = outcome
+    want = (size, size, 1) if applied else (0, 0, 0)
+    seen = (app, advance, counted)
+    if seen == want:
+        return ""
+    rule = "applied" if applied else "without effect"
+    return (
+        f"{name}: expected the segment {rule} (app bytes, RCV_NXT advance, RX_DELIVERED advance) = {want}, "
+        f"seen {seen}"
+    )
+
+
+@cocotb.test(timeout_time=budget_ns(2 * BUDGET_CYCLES), timeout_unit="ns")
+async def failure_meets_frame_end_and_grant(dut):
+    """Failure at the retry limit with a 64-byte message of the connection placed from 16 cycles before to 2 after
+    the failing tick, so that its frame offers its last beat in the tick or is granted in it."""
+    env = Env(dut, seed=711)
+    await start_engine(env, timeout=1, backoff_limit=0, retry_limit=0)
+    tap = FrameTap(env)
+    model = env.model
+    peer_end = await open_connection(env, 0)
+    env.start_peer()
+    env.peer.ack_delay = (HELD, HELD)
+    hits = {"offered": 0, "started_after": 0}
+    faults = []
+
+    for placement in range(-16, 3):
+        # A short message whose unacknowledged end starts the timer well away from the tick
+        tick = tick_after(env, 0, env.cycle + 40)
+        await send_messages_at(env, [(env.message_frame(0, env.random_payload(16)), tick + 40)])
+        await wait_or_fail(env, lambda: model.conns[0].timer.running, 200, "the timer did not start")
+        timer = model.conns[0].timer
+        close = tick_after(env, 0, tick + 40)
+        assert timer.expire_low == timer.expire_high == close, f"expiry not decided at the tick {close}"
+        name = f"64-byte message {placement} cycles after the failing tick {close}"
+        env.log.info(f"closure: {name}")
+
+        await send_messages_at(env, [(env.message_frame(0, env.random_payload(64)), close + placement)])
+        await ClockCycles(dut.i_clk, max(0, close + 60 - env.cycle))
+
+        # Frames of the failed connection; a fault is logged and the sweep goes on to the grants
+        for first, last_offer, end, segment, abort in tap.of(0, since=close - 40):
+            hits["offered"] += last_offer == close
+            hits["started_after"] += first > close
+            if not abort and last_offer >= close:
+                faults.append(
+                    f"{name}: frame of {segment.payload_length} payload bytes (first beat {first}, last beat first "
+                    f"offered {last_offer}, taken {end}) ended with tuser 0; expected the abort mark, since its last "
+                    f"beat was first offered in the close cycle {close} or later"
+                )
+                env.log.error(faults[-1])
+        state = await env.read_state(0)
+        assert state["state"] == State.FAILED, f"{name}: STATE {state} after the failing tick"
+        if not await env.check_registers():
+            faults.append(f"{name}: registers or counters differ from the model")
+
+        # After a fault the peer holds bytes the model counts as discarded, so its stream is not compared
+        if faults:
+            env.peer.retire(env.peer.conns[0])
+            env.app_bytes.pop(0, None)
+            env.acks.waiting.pop(0, None)
+            await open_connection(env, 0)
+        else:
+            await reopen_after_close(env, 0)
+        peer_end = env.peer.conns[0]
+        env.peer.ack_delay = (HELD, HELD)
+
+    env.log.info(f"closure failure meets frames: {hits}")
+    assert not faults, "; ".join(faults)
+    assert hits["offered"], "no frame offered its last beat in the failing tick"
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(2 * BUDGET_CYCLES), timeout_unit="ns")
+async def abort_meets_segment_application(dut):
+    """ABORT answered 1 to 6 cycles after the last beat of an in-order 20-byte segment: the segment is applied
+    whole when the ABORT comes after R + 3 and has no effect otherwise."""
+    env = Env(dut, seed=712)
+    await start_engine(env, timeout=1406)
+    tap = FrameTap(env)
+    peer_end = await open_connection(env, 0)
+    env.start_peer()
+    env.peer.ack_delay = (HELD, HELD)
+    lead = await write_lead(env)
+    faults = []
+
+    for offset in list(range(1, 7)) * 2:
+        await env.quiesce()
+        seq = peer_end.snd_nxt
+        delivered = len(env.app_bytes.get(0, b""))
+        counted = await env.read_counter(Counter.RX_DELIVERED)
+        segment = env.peer.data_segment(peer_end, 20)
+        first = env.cycle + 30
+        last = first + beats(len(segment)) - 1
+        closing = cocotb.start_soon(command_at(env, Opcode.ABORT, 0, last + offset, lead))
+        assert await receive_at(env, segment, first) == last
+        resp, bvalid = await closing
+        assert resp == Resp.OKAY and bvalid == last + offset, f"ABORT answered {resp} in cycle {bvalid}"
+        await ClockCycles(dut.i_clk, 40)
+
+        name = f"ABORT in R + {offset}"
+        outcome = await segment_outcome(env, tap, 0, seq, 20, delivered, counted, first)
+        line = judge(name, offset > APPLY_LAG, 20, outcome)
+        if line:
+            faults.append(line)
+        env.log.info(f"closure: {name}: {outcome[:3]}")
+
+        await reopen_after_close(env, 0)
+        peer_end = env.peer.conns[0]
+        env.peer.ack_delay = (HELD, HELD)
+
+    assert not faults, "; ".join(faults)
+    await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(4 * BUDGET_CYCLES), timeout_unit="ns")
+async def drain_end_meets_segment_application(dut):
+    """DRAIN of an idle connection with an in-order segment ending 0 to 6 cycles before the tick that ends the drain:
+    applied, it is acknowledged before a later tick ends the drain; otherwise it has no effect."""
+    env = Env(dut, seed=713)
+    await start_engine(env, timeout=1406)
+    tap = FrameTap(env)
+    irq = IrqWatch(env)
+    peer_end = await open_connection(env, 0)
+    env.start_peer()
+    lead = await write_lead(env)
+    faults = []
+
+    for size in (20, 60):
+        for before in range(0, 7):
+            await env.quiesce()
+            await env.write_ok(Reg.IRQ_STATUS, 0xFF)
+            seq = peer_end.snd_nxt
+            delivered = len(env.app_bytes.get(0, b""))
+            counted = await env.read_counter(Counter.RX_DELIVERED)
+            tick = tick_after(env, 0, env.cycle + 60)
+            segment = env.peer.data_segment(peer_end, size)
+            first = tick - before - beats(len(segment)) + 1
+            resp, _ = await command_at(env, Opcode.DRAIN, 0, tick - 30, lead)
+            assert resp == Resp.OKAY, f"DRAIN answered {resp}"
+            assert await receive_at(env, segment, first) == tick - before
+            await wait_or_fail(env, lambda: irq.since(tick - 30), 3 * TICK_CYCLES, "the drain did not end")
+            ended = tick_after(env, 0, irq.since(tick - 30)[0] - TICK_CYCLES)
+            await ClockCycles(dut.i_clk, 20)
+
+            name = f"{size}-byte segment ending {before} cycles before the drain tick"
+            applied = before > APPLY_LAG
+            outcome = await segment_outcome(env, tap, 0, seq, size, delivered, counted, first)
+            line = judge(name, applied, size, outcome)
+            covering = outcome[3]
+            if applied and ended == tick:
+                line += f"; {name}: the drain ended in that tick with the segment's ACK pending"
+            if applied and not any(f[2] < ended for f in covering):
+                line += f"; {name}: no ACK frame covering the segment ended before the drain ended in cycle {ended}"
+            if not applied and ended != tick:
+                line += f"; {name}: the drain ended in cycle {ended}, not in the tick {tick}"
+            if not applied and covering:
+                line += f"; {name}: an ACK frame covers a segment that had no effect"
+            if line:
+                faults.append(line.lstrip("; "))
+            env.log.info(f"closure: {name}: {outcome[:3]}, drain ended in tick {ended} of {tick}")
+
+            await reopen_after_close(env, 0)
+            peer_end = env.peer.conns[0]
+
+    assert not faults, "; ".join(faults)
+    await env.quiesce()
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(2 * BUDGET_CYCLES), timeout_unit="ns")
+async def failure_meets_segment_application(dut):
+    """Failure at the retry limit with an in-order segment ending 0 to 6 cycles before the failing tick: applied
+    when it ends more than three cycles before, otherwise without effect."""
+    env = Env(dut, seed=714)
+    await start_engine(env, timeout=1, backoff_limit=0, retry_limit=0)
+    tap = FrameTap(env)
+    model = env.model
+    peer_end = await open_connection(env, 0)
+    env.start_peer()
+    env.peer.ack_delay = (HELD, HELD)
+    faults = []
+
+    for before in list(range(0, 7)) * 2:
+        tick = tick_after(env, 0, env.cycle + 40)
+        await send_messages_at(env, [(env.message_frame(0, env.random_payload(16)), tick + 40)])
+        await wait_or_fail(env, lambda: model.conns[0].timer.running, 200, "the timer did not start")
+        close = tick_after(env, 0, tick + 40)
+        timer = model.conns[0].timer
+        assert timer.expire_low == timer.expire_high == close, f"expiry not decided at the tick {close}"
+
+        seq = peer_end.snd_nxt
+        delivered = len(env.app_bytes.get(0, b""))
+        counted = await env.read_counter(Counter.RX_DELIVERED)
+        segment = stream_segment(env, peer_end, 20, env.setups[0].snd_start)
+        first = close - before - beats(len(segment)) + 1
+        assert await receive_at(env, segment, first) == close - before
+        await ClockCycles(dut.i_clk, 40)
+
+        name = f"segment ending {before} cycles before the failing tick"
+        state = await env.read_state(0)
+        assert state["state"] == State.FAILED, f"{name}: STATE {state}"
+        outcome = await segment_outcome(env, tap, 0, seq, 20, delivered, counted, first)
+        line = judge(name, before > APPLY_LAG, 20, outcome)
+        if line:
+            faults.append(line)
+        env.log.info(f"closure: {name}: {outcome[:3]}")
+
+        await reopen_after_close(env, 0)
+        peer_end = env.peer.conns[0]
+        env.peer.ack_delay = (HELD, HELD)
+
+    assert not faults, "; ".join(faults)
+    await env.check_registers()
+    env.finish()
+
+
+@cocotb.test(timeout_time=budget_ns(2 * BUDGET_CYCLES), timeout_unit="ns")
+async def close_in_last_beat_stall(dut):
+    """A 97-byte frame whose last beat is first valid in cycle T with the MAC not ready in T and T + 1, its
+    connection closed in T + 1 by ABORT or by a peer RST, and the beat taken in T + 2: the frame keeps its mark and
+    the reopened connection goes on normally."""
+    stall = MacStall()
+    env = Env(dut, seed=715, mac_ready=stall)
+    await start_engine(env, timeout=1406, verdict_latency=12)
+    tap = FrameTap(env)
+    peer_end = await open_connection(env, 0)
+    env.start_peer()
+    lead = await write_lead(env)
+    env.verdicts.hold = True
+    length = 97
+    frame_beats = beats(HEADER_BYTES + length)
+
+    for kind in ("pass", "cancel", "ordinary"):
+        for close in ("abort", "reset"):
+            name = f"{kind} frame closed by {close}"
+            env.log.info(f"closure: {name}")
+            await env.quiesce()
+            first = env.cycle + 40
+            # Frame start of the timing model: max(4, n, VERDICT_LATENCY + 2 - fb)
+            start = first + max(4, beats(length), 12 + 2 - frame_beats)
+            last_offer = start + frame_beats - 1
+            stall.hold(last_offer, last_offer + 2)
+
+            verdict = None
+            if kind == "pass":
+                verdict = cocotb.start_soon(drive_verdict(env, first, True))
+            elif kind == "cancel":
+                verdict = cocotb.start_soon(drive_verdict(env, first + 8, False))
+            if close == "abort":
+                closing = cocotb.start_soon(command_at(env, Opcode.ABORT, 0, last_offer + 1, lead))
+            else:
+                reset = env.peer.segment(peer_end, peer_end.snd_nxt, flags="R", ack=0)
+                closing = cocotb.start_soon(receive_at(env, reset, last_offer + 1 - APPLY_LAG - beats(len(reset)) + 1))
+            await env.send_at(env.message_frame(0, env.random_payload(length), spec=kind != "ordinary"), first)
+            if kind == "pass":
+                assert await verdict == first + 1, f"{name}: pass verdict not transferred in the cycle after the first beat"
+            elif verdict is not None:
+                await verdict
+            placed = await closing
+            if close == "abort":
+                assert placed == (Resp.OKAY, last_offer + 1), f"{name}: ABORT answered {placed}"
+            else:
+                assert placed == last_offer + 1 - APPLY_LAG, f"{name}: RST ended in cycle {placed}"
+            await ClockCycles(dut.i_clk, max(0, last_offer + 20 - env.cycle))
+
+            seen = [(f[0], f[1], f[2], f[4]) for f in tap.of(0, since=first)]
+            want = [(start, last_offer, last_offer + 2, kind == "cancel")]
+            assert seen == want, f"{name}: frames (first, last offered, taken, abort) {seen}, expected {want}"
+            stall.clear()
+
+            # The reopened connection sends and is checked as usual
+            await reopen_after_close(env, 0)
+            peer_end = env.peer.conns[0]
+            env.send_message(0, env.random_payload(48))
+            await env.quiesce()
+            assert await env.check_registers(), f"{name}: registers differ from the model after the reopen"
+
+    env.verdicts.hold = False
+    await env.quiesce()
     env.finish()
