@@ -211,6 +211,7 @@ class Connection:
         self.generation = 0
         self.open_cycle = None
         self.close_low = self.close_high = None
+        self.closed_by_command = False  # an ABORT's close falls in its own BVALID cycle
         self.change_cycle = None  # last cycle in which the connection left the established state
         self.life = []  # (first cycle, live, generation, endpoints) at each open and close
         self.clear_state(0)
@@ -689,7 +690,8 @@ class EngineModel:
             return conn.drain_low is None or cycle < conn.drain_low, True
         # A command's state check comes up to CSR_LEAD cycles before its BVALID, so a connection that closed by
         # itself in those cycles may still be taken as live.
-        recent = conn.close_high is not None and conn.close_high >= cycle - CSR_LEAD and conn.open_cycle is not None
+        recent = (conn.close_high is not None and conn.close_high >= cycle - CSR_LEAD and conn.open_cycle is not None
+                  and not conn.closed_by_command)
         return False, recent
 
     def expected_write_response(self, address, data, strobe):
@@ -802,6 +804,7 @@ class EngineModel:
         was_established = conn.established
         conn.state = state
         conn.close_low, conn.close_high = low, high
+        conn.closed_by_command = state == State.CLOSED and not drain
         conn.mark_life(low)
         if was_established:
             conn.change_cycle = high
