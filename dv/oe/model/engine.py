@@ -625,9 +625,9 @@ class EngineModel:
 
     def _drain_tick(self, conn, cycle):
         _, low_desc, _, high_desc = self._buffer_use(conn.index, cycle)
-        # Segments applied in this tick or later are not seen by it, and one applied before it has set the pending
-        # ACK at a known cycle. A frame end's clear comes some cycles after the model records it.
-        waiting = [entry for entry in conn.unapplied if entry.applied_cycle >= cycle]
+        # A segment applied in this tick goes first, so the pending ACK it sets holds the drain. Segments applied
+        # later are not seen. A frame end's clear comes some cycles after the model records it.
+        waiting = [entry for entry in conn.unapplied if entry.applied_cycle > cycle]
         history = waiting[0].pending_history if waiting else conn.pending_history
         if history.last == PENDING_SET:
             return

@@ -1674,8 +1674,8 @@ class ModelTest(unittest.TestCase):
                 self.assertClean(bench)
 
     def test_drain_end_meets_a_segment_before_or_after_its_application(self):
-        # An idle draining connection ends its drain in the tick of cycle 257 unless a segment applied before
-        # that tick has set the pending ACK. One applied in the tick or later has no effect.
+        # An idle draining connection ends its drain in the tick of cycle 257 unless a segment applied in or
+        # before that tick has set the pending ACK. One applied after the tick has no effect.
         for before in range(0, 7):
             with self.subTest(before=before):
                 bench = self.timed_bench(timeout=100)
@@ -1685,7 +1685,7 @@ class ModelTest(unittest.TestCase):
                 last = bench.ack(0, SND_START, payload=b"d" * 20)
                 self.assertEqual(last, 257 - before)
                 bench.idle_until(258)
-                applied = before > 3
+                applied = before >= 3
                 self.assertEqual(m.conns[0].state, State.DRAINING if applied else State.CLOSED)
                 self.assertIsNone(m.conns[0].drain_low)
                 self.assertEqual(len(m.app_expected), int(applied))

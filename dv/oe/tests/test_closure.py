@@ -503,8 +503,9 @@ async def abort_meets_segment_application(dut):
 
 @cocotb.test(timeout_time=budget_ns(4 * BUDGET_CYCLES), timeout_unit="ns")
 async def drain_end_meets_segment_application(dut):
-    """DRAIN of an idle connection with an in-order segment ending 0 to 6 cycles before the tick that ends the drain:
-    applied, it is acknowledged before a later tick ends the drain; otherwise it has no effect."""
+    """DRAIN of an idle connection with an in-order segment ending 0 to 6 cycles before the tick that ends the drain.
+    A segment applied in that tick or before sets the pending ACK, so it holds the drain and is acknowledged before a
+    later tick ends it; one applied after the tick has no effect."""
     env = Env(dut, seed=713)
     await start_engine(env, timeout=1406)
     tap = FrameTap(env)
@@ -532,7 +533,7 @@ async def drain_end_meets_segment_application(dut):
             await ClockCycles(dut.i_clk, 20)
 
             name = f"{size}-byte segment ending {before} cycles before the drain tick"
-            applied = before > APPLY_LAG
+            applied = before >= APPLY_LAG
             outcome = await segment_outcome(env, tap, 0, seq, size, delivered, counted, first)
             line = judge(name, applied, size, outcome)
             covering = outcome[3]
