@@ -310,6 +310,7 @@ module prg_oe_conn
   conn_mask_t fail_due;
   conn_mask_t drain_due;
   conn_mask_t late_reached;
+  conn_mask_t last_drain;
   conn_mask_t late_here;
   conn_mask_t late_applied_select;
   logic late_applied;
@@ -335,8 +336,15 @@ module prg_oe_conn
 
   // The failure and the drain end of this cycle for the scheduler and the abort mark, from
   // flops through a few gates. The live, ABORT and RST terms are left out: where they would
-  // clear a bit, an ABORT or RST closes the connection now or it is not live.
+  // clear a bit, an ABORT or RST closes the connection now or it is not live, and a closed
+  // connection has no frame left to grant or mark.
   assign late_reached = late_valid_r ? late_select_r : '0;
+
+  // A DRAIN of this cycle is taken from the command fields, which hold the last command, rather
+  // than through the command valid and its state check. For a live connection the two agree,
+  // because a DRAIN that took effect earlier has made it draining or closed it.
+  assign last_drain = i_command.kind == CONN_COMMAND_DRAIN ?
+      CONNECTIONS'(1) << CONN_BITS'(i_command.conn) : '0;
   assign o_tick_close = (fail_due & ~(late_advance_r ? late_reached : '0))
       | (drain_due & ~(late_pending_r ? late_reached : '0));
   assign late_rcv = late_end_r + SEQ_W'(late_fin);
@@ -498,8 +506,8 @@ module prg_oe_conn
     assign reset_here = segment_here && late_reset_r;
     assign reset_applied[conn] = reset_here;
     assign draining[conn] = state_r[conn] == CONN_DRAINING || drain_command[conn];
-    assign drain_due[conn] = tick[conn] && draining[conn] && i_txbuf_empty[conn]
-        && !pending_r[conn];
+    assign drain_due[conn] = tick[conn] && (state_r[conn] == CONN_DRAINING || last_drain[conn])
+        && i_txbuf_empty[conn] && !pending_r[conn];
     assign pending[conn] = pending_r[conn];
     assign pending_set[conn] = segment_here && late_pending_r;
     assign advance_here[conn] = segment_here && late_advance_r;
@@ -791,8 +799,12 @@ module prg_oe_conn
     // The close of this cycle given out is exact wherever no ABORT or RST closes the connection
     tick_close_exact :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !abort_command[conn] && !o_reset_select[conn]
+        live[conn] && !abort_command[conn] && !o_reset_select[conn]
         |-> o_tick_close[conn] == (fail_here[conn] || drained_here[conn]));
+
+    last_command_drain_of_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live[conn] && last_drain[conn] |-> state_r[conn] == CONN_DRAINING || drain_command[conn]);
 
     tick_close_covers_tick :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
