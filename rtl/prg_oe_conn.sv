@@ -31,6 +31,7 @@ module prg_oe_conn
     output logic          [CONNECTIONS-1:0] o_close,
     output close_reason_e                   o_close_reason     [CONNECTIONS],
     output logic          [CONNECTIONS-1:0] o_reset_select,
+    output logic          [CONNECTIONS-1:0] o_tick_close,
     output logic                            o_release_valid,
     output ack_release_t                    o_release,
     output logic                            o_decision_valid,
@@ -132,6 +133,9 @@ module prg_oe_conn
   logic [SEQ_W-1:0] segment_end;
   logic [SEQ_W-1:0] window_scaled;
   logic [PAYLOAD_LENGTH_W-1:0] skip_bytes;
+  logic seq_below_rcv;
+  logic [SEQ_W+1:0] seq_past_window;
+  logic rst_in_window;
 
   always_comb begin
     ack_past_nxt  = i_summary.ack - nxt;
@@ -144,6 +148,13 @@ module prg_oe_conn
     window_scaled = SEQ_W'(i_summary.window) << scale;
     skip_bytes    = PAYLOAD_LENGTH_W'(rcv - i_summary.seq);
   end
+
+  // RST window compare, SEG.SEQ - rcv_nxt < W modulo 2^32. It is taken from one three-input
+  // difference in parallel with the borrow of SEG.SEQ - rcv_nxt rather than after it, so it fits
+  // the summary cycle and the pending ACK of a segment reaches its second cycle from flops.
+  assign seq_below_rcv   = i_summary.seq < rcv;
+  assign seq_past_window = {2'b00, i_summary.seq} - {2'b00, rcv} - (SEQ_W + 2)'(rst_window);
+  assign rst_in_window   = seq_past_window[SEQ_W+1] && !(seq_below_rcv && seq_past_window[SEQ_W]);
 
   logic segment_ok;
   logic has_ack;
@@ -169,6 +180,7 @@ module prg_oe_conn
   logic peer_reset;
   logic rst_ahead;
   logic syn_challenge;
+  logic challenge;
   logic set_pending;
 
   assign segment_ok = i_summary_valid && i_summary.checksum_ok && i_summary.fcs_ok && !i_summary.stale
@@ -201,15 +213,15 @@ module prg_oe_conn
   assign out_of_order = data_step && has_data && !room_drop && !in_order && !starts_before;
   assign fin_empty = data_step && !has_data && in_order && !segment_fin_seen;
 
-  // RST and SYN. The RST window compare follows the subtraction, so it is made in the next
-  // cycle from registered values.
+  // RST and SYN
   assign peer_reset = segment_ok && has_rst && in_order;
   assign rst_ahead = segment_ok && has_rst && !in_order;
   assign syn_challenge = segment_ok && has_syn && !has_rst;
+  assign challenge = syn_challenge || (rst_ahead && rst_in_window);
 
   // An in-order FIN without data sets the pending ACK here, one with data through its data
   assign set_pending = (data_step && (has_data || !in_order || (has_fin && !segment_fin_seen)))
-      || (segment_normal && ack_above) || syn_challenge;
+      || (segment_normal && ack_above) || challenge;
 
   // DECISION AND DATA EVENTS
   logic decision_valid_r;
@@ -233,13 +245,12 @@ module prg_oe_conn
     end
   end
 
-  assign o_decision_valid = decision_valid_r;
-  assign o_decision       = decision_r;
-  assign o_events         = events_r;
+  assign o_events = events_r;
 
   // SEGMENT, SECOND CYCLE
-  // The table writes of the segment happen in the next cycle from registered results. They
-  // are dropped when the connection closed in between or an ABORT of it comes now.
+  // The segment is applied in the next cycle from registered results: table writes, delivery
+  // and counts together. It has no effect when its connection closed in between or closes now
+  // by an ABORT, a failure or the end of a drain.
   logic late_valid_r;
   conn_mask_t late_select_r;
   logic late_advance_r;
@@ -249,11 +260,11 @@ module prg_oe_conn
   logic late_has_fin_r;
   logic late_fin_empty_r;
   logic late_reset_r;
-  logic late_rst_ahead_r;
-  logic late_syn_r;
+  logic late_challenge_r;
   logic late_pending_r;
-  logic [SEQ_W-1:0] late_rst_offset_r;
-  logic [WINDOW_W-1:0] late_rst_window_r;
+  logic late_trimmed_r;
+  logic late_out_of_order_r;
+  logic late_old_r;
   logic [SEQ_W-1:0] late_seq_r;
   logic [SEQ_W-1:0] late_ack_number_r;
   logic [SEQ_W-1:0] late_window_scaled_r;
@@ -279,11 +290,11 @@ module prg_oe_conn
       late_has_fin_r       <= has_fin;
       late_fin_empty_r     <= fin_empty;
       late_reset_r         <= peer_reset;
-      late_rst_ahead_r     <= rst_ahead;
-      late_syn_r           <= syn_challenge;
-      late_rst_offset_r    <= seq_past_rcv;
-      late_rst_window_r    <= rst_window;
+      late_challenge_r     <= challenge;
       late_pending_r       <= set_pending;
+      late_trimmed_r       <= trimmed;
+      late_out_of_order_r  <= out_of_order;
+      late_old_r           <= old_segment;
       late_seq_r           <= i_summary.seq;
       late_ack_number_r    <= i_summary.ack;
       late_window_scaled_r <= window_scaled;
@@ -293,7 +304,15 @@ module prg_oe_conn
     end
   end
 
+  conn_mask_t fail_here;
+  conn_mask_t drained_here;
+  conn_mask_t tick;
+  conn_mask_t fail_due;
+  conn_mask_t drain_due;
+  conn_mask_t late_reached;
+  conn_mask_t last_drain;
   conn_mask_t late_here;
+  conn_mask_t late_applied_select;
   logic late_applied;
   logic [SEQ_W-1:0] late_nxt;
   logic [SEQ_W-1:0] late_recover;
@@ -301,21 +320,42 @@ module prg_oe_conn
   logic late_outstanding;
   logic recovered;
   logic late_fin;
-  logic late_challenge;
-  logic late_set_pending;
 
   assign late_fin = late_has_fin_r && (late_deliver_r || late_fin_empty_r);
-  assign late_challenge = late_syn_r
-      || (late_rst_ahead_r && late_rst_offset_r < SEQ_W'(late_rst_window_r));
-  assign late_set_pending = late_pending_r || late_challenge;
 
+  // The segment reaches a live connection that no command closes now. Its ACK and pending
+  // ACK go to the tick first, and it is applied unless the tick then fails the connection or
+  // ends its drain.
   assign late_here = late_valid_r ? late_select_r & live & ~abort_command : '0;
+  assign late_applied_select = late_here & ~(fail_here | drained_here);
+  assign late_applied = late_applied_select != '0;
 
   // A RST close of this cycle straight from the flops. The live and ABORT terms are left out,
   // because a connection that fails them is not sending or is closing anyway.
   assign o_reset_select = late_valid_r && late_reset_r ? late_select_r : '0;
-  assign late_applied = late_here != '0;
+
+  // The failure and the drain end of this cycle for the scheduler and the abort mark, from
+  // flops through a few gates. The live, ABORT and RST terms are left out: where they would
+  // clear a bit, an ABORT or RST closes the connection now or it is not live, and a closed
+  // connection has no frame left to grant or mark.
+  assign late_reached = late_valid_r ? late_select_r : '0;
+
+  // A DRAIN of this cycle is taken from the command fields, which hold the last command, rather
+  // than through the command valid and its state check. For a live connection the two agree,
+  // because a DRAIN that took effect earlier has made it draining or closed it.
+  assign last_drain = i_command.kind == CONN_COMMAND_DRAIN ?
+      CONNECTIONS'(1) << CONN_BITS'(i_command.conn) : '0;
+  assign o_tick_close = (fail_due & ~(late_advance_r ? late_reached : '0))
+      | (drain_due & ~(late_pending_r ? late_reached : '0));
   assign late_rcv = late_end_r + SEQ_W'(late_fin);
+
+  // A decision delivers only when its segment is applied in this cycle
+  always_comb begin
+    o_decision = decision_r;
+    o_decision.deliver = decision_r.deliver && late_applied;
+  end
+
+  assign o_decision_valid = decision_valid_r;
 
   // snd_nxt and the recover point can change between the two cycles, so they are read now
   always_comb begin
@@ -363,14 +403,12 @@ module prg_oe_conn
   conn_mask_t probe;
   conn_mask_t probe_wanted_r;
   conn_mask_t timeout_here;
-  conn_mask_t fail_here;
-  conn_mask_t drained_here;
   conn_mask_t go_back_here;
   conn_mask_t reset_applied;
   conn_mask_t draining;
   conn_mask_t pending;
   conn_mask_t pending_set;
-  conn_mask_t advance_applied;
+  conn_mask_t advance_here;
   conn_mask_t good_message;
   conn_mask_t probe_grant;
   conn_mask_t probe_wanted;
@@ -390,7 +428,7 @@ module prg_oe_conn
       .i_txbuf_empty  (i_txbuf_empty),
       .i_pending      (pending),
       .i_pending_set  (pending_set),
-      .i_advance      (advance_applied),
+      .i_advance      (advance_here),
       .i_advance_short(late_outstanding),
       .i_good_message (good_message),
       .i_probe_grant  (probe_grant),
@@ -406,7 +444,9 @@ module prg_oe_conn
       .o_drained      (drained_here),
       .o_fail         (fail_here),
       .o_timeout      (timeout_here),
-      .o_go_back      (go_back_here)
+      .o_go_back      (go_back_here),
+      .o_tick         (tick),
+      .o_fail_due     (fail_due)
   );
 
   // GOOD FRAME END
@@ -434,6 +474,7 @@ module prg_oe_conn
 
   for (genvar conn = 0; conn < CONNECTIONS; conn++) begin : g_conn
     logic segment_here;
+    logic segment_applied;
     logic grant_here;
     logic rollback_here;
     logic done_here;
@@ -446,6 +487,7 @@ module prg_oe_conn
     close_reason_e reason;
 
     assign segment_here = late_here[conn];
+    assign segment_applied = late_applied_select[conn];
     assign grant_here = i_grant_event_valid && i_grant_event.kind == FRAME_MESSAGE
         && i_grant_event.conn == CONN_W'(conn) && live[conn];
     assign probe_grant[conn] = i_grant_event_valid && i_grant_event.kind == FRAME_PROBE
@@ -464,10 +506,12 @@ module prg_oe_conn
     assign reset_here = segment_here && late_reset_r;
     assign reset_applied[conn] = reset_here;
     assign draining[conn] = state_r[conn] == CONN_DRAINING || drain_command[conn];
+    assign drain_due[conn] = tick[conn] && (state_r[conn] == CONN_DRAINING || last_drain[conn])
+        && i_txbuf_empty[conn] && !pending_r[conn];
     assign pending[conn] = pending_r[conn];
-    assign pending_set[conn] = segment_here && late_set_pending;
-    assign advance_applied[conn] = segment_here && late_advance_r;
-    assign fast_here[conn] = segment_here && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
+    assign pending_set[conn] = segment_here && late_pending_r;
+    assign advance_here[conn] = segment_here && late_advance_r;
+    assign fast_here[conn] = segment_applied && late_dup_r && dup_count_r[conn] == DUP_COUNT_W'(2)
         && !go_back_r[conn] && !timeout_here[conn] && !closing;
     assign closing = abort_command[conn] || reset_here || drained_here[conn] || fail_here[conn];
 
@@ -551,29 +595,29 @@ module prg_oe_conn
           go_back_r[conn]   <= 1'b0;
           dup_count_r[conn] <= '0;
         end else begin
-          if (segment_here && late_set_pending) begin
+          if (segment_applied && late_pending_r) begin
             pending_r[conn] <= 1'b1;
           end else if (clear_pending) begin
             pending_r[conn] <= 1'b0;
           end
 
           // An aborted frame never reached the peer, so an ACK it carried is still owed
-          if (aborted_frame && (pending_r[conn] || (segment_here && late_set_pending))) begin
+          if (aborted_frame && (pending_r[conn] || (segment_applied && late_pending_r))) begin
             owed_r[conn] <= 1'b1;
           end else if (done_here && i_frame_done.good) begin
             owed_r[conn] <= 1'b0;
           end
-          if (segment_here && late_fin) begin
+          if (segment_applied && late_fin) begin
             fin_r[conn] <= 1'b1;
           end
-          if (segment_here && late_advance_r) begin
+          if (segment_applied && late_advance_r) begin
             dup_count_r[conn] <= '0;
-          end else if (segment_here && late_dup_r && dup_count_r[conn] != '1) begin
+          end else if (segment_applied && late_dup_r && dup_count_r[conn] != '1) begin
             dup_count_r[conn] <= dup_count_r[conn] + 1'b1;
           end
           if (go_back_here[conn]) begin
             go_back_r[conn] <= 1'b1;
-          end else if (segment_here && late_advance_r && recovered) begin
+          end else if (segment_applied && late_advance_r && recovered) begin
             go_back_r[conn] <= 1'b0;
           end
         end
@@ -611,15 +655,15 @@ module prg_oe_conn
         if (go_back_here[conn]) begin
           recover_r[conn] <= snd_nxt_r[conn];
         end
-        if (segment_here && late_advance_r) begin
+        if (segment_applied && late_advance_r) begin
           snd_una_r[conn] <= late_ack_number_r;
         end
-        if (segment_here && late_window_r) begin
+        if (segment_applied && late_window_r) begin
           snd_wnd_r[conn] <= late_window_scaled_r;
           snd_wl1_r[conn] <= late_seq_r;
           snd_wl2_r[conn] <= late_ack_number_r;
         end
-        if (segment_here && (late_deliver_r || late_fin)) begin
+        if (segment_applied && (late_deliver_r || late_fin)) begin
           rcv_nxt_r[conn] <= late_rcv;
         end
       end
@@ -725,6 +769,47 @@ module prg_oe_conn
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         live_before && !live[conn] |-> o_close[conn]);
 
+    // A segment applied in the close cycle or later would change the closed connection
+    no_segment_applied_at_close :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !live[conn] || abort_command[conn] || fail_here[conn] || drained_here[conn]
+        |-> !late_applied_select[conn]);
+
+    logic [SEQ_W-1:0] rcv_before;
+    logic [SEQ_W-1:0] una_before;
+    logic [SEQ_W-1:0] wnd_before;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rcv_before <= '0;
+        una_before <= '0;
+        wnd_before <= '0;
+      end else begin
+        rcv_before <= rcv_nxt_r[conn];
+        una_before <= snd_una_r[conn];
+        wnd_before <= snd_wnd_r[conn];
+      end
+    end
+
+    receive_fields_kept_at_close :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_close[conn] |-> rcv_nxt_r[conn] == rcv_before && snd_una_r[conn] == una_before
+        && snd_wnd_r[conn] == wnd_before && !pending_r[conn]);
+
+    // The close of this cycle given out is exact wherever no ABORT or RST closes the connection
+    tick_close_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live[conn] && !abort_command[conn] && !o_reset_select[conn]
+        |-> o_tick_close[conn] == (fail_here[conn] || drained_here[conn]));
+
+    last_command_drain_of_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live[conn] && last_drain[conn] |-> state_r[conn] == CONN_DRAINING || drain_command[conn]);
+
+    tick_close_covers_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        fail_here[conn] || drained_here[conn] |-> o_tick_close[conn]);
+
     ack_owed_with_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[conn] |-> pending_r[conn]);
 
@@ -781,16 +866,16 @@ module prg_oe_conn
     if (!i_rst_n) begin
       events_r <= '0;
     end else begin
-      events_r.delivered       <= deliver;
-      events_r.trimmed         <= trimmed;
-      events_r.out_of_order    <= out_of_order;
-      events_r.old_segment     <= old_segment;
+      events_r.delivered       <= late_applied && late_deliver_r;
+      events_r.trimmed         <= late_applied && late_trimmed_r;
+      events_r.out_of_order    <= late_applied && late_out_of_order_r;
+      events_r.old_segment     <= late_applied && late_old_r;
       events_r.acked           <= late_applied && late_advance_r;
       events_r.dup_ack         <= late_applied && late_dup_r;
       events_r.fast_retransmit <= fast_here != '0;
       events_r.timeout         <= timeout_here != '0;
       events_r.peer_reset      <= late_applied && late_reset_r;
-      events_r.challenge       <= late_applied && late_challenge;
+      events_r.challenge       <= late_applied && late_challenge_r;
       events_r.fin             <= late_applied && late_fin;
       events_r.drained         <= drained_here != '0;
       events_r.failed          <= fail_here != '0;
@@ -825,6 +910,25 @@ module prg_oe_conn
 
   one_tick_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(events_r.drained && events_r.failed));
+
+  // Delivery, the table writes and RX_DELIVERED of a segment all come from its second cycle
+  delivery_only_when_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decision_valid && o_decision.deliver
+      |-> late_applied_select == CONNECTIONS'(1) << CONN_BITS'(o_decision.conn) && late_deliver_r);
+
+  logic delivered_before;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delivered_before <= 1'b0;
+    end else begin
+      delivered_before <= o_decision_valid && o_decision.deliver;
+    end
+  end
+
+  delivered_counted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) events_r.delivered == delivered_before);
 `endif
 
   // Fields that only the other units use
