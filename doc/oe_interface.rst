@@ -183,6 +183,10 @@ event in cycle t is seen by every rule from cycle t + 1.
 * The MAC receive input may carry a beat in every cycle, and the engine takes
   every beat.
 
+A frame end is applied in the cycle after its last beat is transferred, and
+every rule that names a frame end (snd_nxt, the pending ACK, the timer, the
+recover point) uses that cycle.
+
 The latencies that the tests measure are stated as targets. On an idle engine
 (no frame on the MAC stream, no other message queued, MAC ready every cycle)
 a message's frame starts as follows:
@@ -195,7 +199,8 @@ a message's frame starts as follows:
    * - not speculative
      - max(4, n)
    * - speculative
-     - max(4, n, VERDICT_LATENCY + 2 - fb)
+     - max(4, n, VERDICT_LATENCY + 2 - fb), with VERDICT_LATENCY as it stood
+       at the message's first beat
 
 So a 64-byte message (n = 4, fb = 8) starts in cycle 4, and a speculative one
 with VERDICT_LATENCY 12 in cycle 6. The frame of a message never starts
@@ -242,7 +247,9 @@ counters:
        connection takes no new messages)
      - MSG_DROP_CONN
    * - no room: fewer than 16 free words (256 bytes) or no free descriptor
-       in the connection's send buffer
+       in the connection's send buffer; a message of L bytes holds
+       ceil(L / 16) words of a ring of SEND_BUFFER / 16 words and may wrap
+       its end
      - MSG_DROP_ROOM
 
 ``o_conn_ready[c]`` is the conjunction of the last two checks for connection
@@ -269,6 +276,8 @@ happens, and its beats are discarded up to and including the next beat with
 A message whose connection closes (see Connection lifecycle) after its first
 beat and before its last beat is dropped the same way and counted in
 MSG_DROP_CONN, also when a gap or a wrong ``tlast`` falls in the same cycle.
+A close in the cycle of a message's last beat does not drop it: the message
+is accepted and then discarded by the close.
 
 A message whose last beat arrives without a drop is accepted (MSG_ACCEPTED).
 The first beat after a dropped message's discarded beats is a new first beat.
@@ -285,7 +294,10 @@ Verdicts
 Every speculative first beat takes the next verdict, in order, including one
 whose message is then dropped, because the source of verdicts cannot know of
 the drop. The n-th verdict transferred on the verdict port applies to the n-th
-speculative first beat transferred on the message port. A verdict is
+speculative first beat transferred on the message port. The verdict source
+must be reset with the engine. A reset of either one alone while
+speculative first beats or verdicts are in flight shifts every later binding
+until both are reset. A verdict is
 accepted only after its first beat: ``o_verdict_ready`` is high while at least
 one speculative first beat has no verdict yet, and low otherwise and in
 reset. A verdict offered in the cycle of its own first beat is therefore
@@ -328,13 +340,21 @@ Outcomes for one speculative message:
    * - cancel, after a late abort
      - the message is discarded (MSG_CANCELLED and LATE_CANCEL)
 
+A cancelled message without a frame is discarded when it becomes the oldest
+unsent message of its connection. Until then it holds its entry and its room
+and counts as that oldest unsent message, so it can start the window-probe
+timer, and a close before then discards it by the close's reason.
+
 A speculative message holds one of the VERDICTS entries from its first beat
 until both its verdict has been transferred and the message is done: its
 frame ended good, it was discarded, it was dropped (at its first beat, or
 later, once its frame if any has ended), or its connection closed. A verdict
 for a message of a closed connection is still transferred and counted, and
-then has no effect. ``o_msg_tready`` is low while all
-entries are held.
+then has no effect. The entry is free within four cycles of the later of the
+two. ``o_msg_tready`` is low while all entries are held. Entries are shared
+by all connections, so speculative messages held behind a head that the
+peer's window blocks, passed or cancelled, can hold them all and keep
+``o_msg_tready`` low for every connection.
 
 A frame is granted at the latest three cycles before its first beat, so a
 cancel that arrives in those three cycles still produces a frame with the
@@ -432,8 +452,9 @@ aborted.
 
 Host frames from ``i_host_tx_*`` are sent byte for byte. A host frame is
 buffered whole and starts only when its last beat is in the buffer, so it is
-gapless on the MAC stream whatever the host does. The buffer holds 128 beats
-and at most 8 frames, and ``o_host_tx_tready`` is low while either limit is
+gapless on the MAC stream whatever the host does. The buffer holds 128 beats,
+besides up to three beats read ahead for the MAC stream, and at most 8
+frames, and ``o_host_tx_tready`` is low while either limit is
 reached. A host frame longer than 95 beats is never sent. From its 96th beat
 on, ``o_host_tx_tready`` stays high and its beats are dropped, its earlier
 beats are freed, and it counts in TX_HOST_DISCARDS at its last beat. Host
@@ -664,10 +685,14 @@ fewer than three beats goes to the host stream.
 A segment is first stored in the app FIFO, a host frame in the host receive
 FIFO, each from the first beat on. The two FIFOs are independent, so a
 stalled host stream never holds up segments. A frame that finds no room in
-its FIFO for a frame of the largest size (1,514 bytes), or for a 33rd segment,
-is dropped whole (RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM, IRQ_STATUS bit 2).
-A segment without payload stores nothing, needs no room and is never dropped
-for room. A host frame longer than 95 beats is cut after its 95th beat,
+its FIFO is dropped whole (RX_DROP_APP_ROOM or RX_DROP_HOST_ROOM, IRQ_STATUS
+bit 2). Room is 95 free words and, for the app FIFO, fewer than 32 segments
+held. It is judged for a segment at its third beat, from the fill of the
+cycle before, and for a host frame at its first beat. The beats already in
+the output stage (two) are not part of the FIFO. A segment with payload holds
+its words and one of the 32 segment places from its admission until the app
+stream's output passes it, delivered or not. A segment without payload
+stores nothing, needs no room and is never dropped for room. A host frame longer than 95 beats is cut after its 95th beat,
 which then carries ``tlast`` and ``o_host_rx_tuser[1]``. The FCS mark of a cut
 frame is not known when its last host beat is written, so
 ``o_host_rx_tuser[0]`` is zero on it.
@@ -684,8 +709,13 @@ is known, so a host frame with the mark reaches the host stream with
 ``o_host_rx_tuser[0]`` on its last beat (unless it is cut) and is counted in
 both RX_BAD_FCS and RX_HOST_FRAMES. Software discards it. A host frame with
 the mark that is dropped for room counts in RX_BAD_FCS and RX_DROP_HOST_ROOM
-and sets IRQ_STATUS bits 2 and 3. A good segment is processed in arrival
-order, in two steps.
+and sets IRQ_STATUS bits 2 and 3. A segment with payload and a receive error
+that also finds no room counts in its error counter and in
+RX_DROP_APP_ROOM, and sets IRQ_STATUS bits 2 and 3.
+
+A good segment is processed in arrival order, in two steps. A segment is
+applied in the third cycle after its frame's last beat, a RST's close
+included.
 
 ACK and window. If the segment has ACK set and snd_una < SEG.ACK ≤ snd_nxt,
 snd_una becomes SEG.ACK, and the send buffer releases the messages that are
@@ -736,7 +766,9 @@ Data. With P payload bytes and rcv_nxt = R:
      - nothing
      - set
 
-Comparisons of sequence numbers are modulo 2^32. A segment's effect on
+The data step does not depend on the ACK flag (RFC 9293 would drop such a
+segment, and a conforming peer always sets ACK). Comparisons of sequence
+numbers are modulo 2^32. A segment's effect on
 rcv_nxt, snd_una, snd_wnd and the pending ACK is visible to the transmit
 scheduler at most five cycles after the frame's last beat. Out-of-order segments are
 not kept. The pending ACK they set sends a duplicate ACK at once, so that the
@@ -773,7 +805,8 @@ that is not in order is handled as the data table says, so a retransmitted FIN
 is wholly old and answered with an ACK. After a FIN the connection can still
 send. Payload of later segments is never delivered. Such a segment sets the
 pending ACK, and counts in RX_OUT_OF_ORDER or RX_OLD only when its sequence
-number makes it out of order or wholly old.
+number makes it out of order or wholly old. After FIN received, a FIN at
+rcv_nxt without payload changes nothing.
 
 Duplicate ACKs
 ~~~~~~~~~~~~~~
@@ -858,24 +891,36 @@ from ending with the peer's last bytes unacknowledged. A draining
 connection that passes the retry limit fails instead. ABORT closes an
 established or draining connection at once.
 
-A close is the change from live to closed, reset or failed. At a close:
+A close is the change from live to closed, reset or failed. It takes effect
+in its close cycle: the cycle of the ABORT's BVALID, the cycle in which a RST
+at rcv_nxt is applied, or the tick in which the drain ends or the retry limit
+is passed. From the close cycle on, the connection is not granted and takes
+no part in sending or receiving. At a close:
 
 * every message the connection holds, sent or not, is discarded and counted
   by the reason (MSG_DISCARDED_ABORT, MSG_DISCARDED_RESET or
   MSG_DISCARDED_FAILED);
 * a frame of the connection that is granted or on the MAC stream is sent
-  whole and ends with the abort mark, unless its last beat was first offered
-  before the close cycle (its mark is then already latched, and the frame can
-  end good, so the peer can hold a message that is counted as discarded);
+  whole and ends with the abort mark, and its bytes after the header are
+  unspecified, unless its last beat was first offered before the close
+  cycle (its mark is then already latched, and the frame can end good, so
+  the peer can hold a message that is counted as discarded);
 * the end of such a frame changes nothing, whatever its mark;
 * a message in progress on the input is dropped (MSG_DROP_CONN, IRQ_STATUS
   bit 0);
-* a segment classified for the connection before the close and not yet
-  applied has no effect;
+* a segment of the connection that would be applied in the close cycle or
+  later (see Receive) has no effect: nothing of it is delivered, and
+  rcv_nxt, the ACK and window fields, RX_DELIVERED and the pending ACK keep
+  their values;
 * the verdicts of its speculative messages are still taken in order and then
   have no effect;
-* the timer stops, and the pending ACK, duplicate ACK count, FIN received and
-  probe are cleared.
+* the timer stops, and the pending ACK, duplicate ACK count, FIN received,
+  go-back and probe are cleared.
+
+A segment applied in the tick of a drain end or a failure is taken before the
+tick is judged. If its ACK advances snd_una the expiry has no effect, and if
+it sets the pending ACK the drain does not end in that tick. Only when the
+tick still closes the connection does the segment have no effect.
 
 A reset raises IRQ_STATUS bit 5 and a failure bit 6. The sequence fields keep
 their values until the next OPEN, so software can read where the connection
@@ -1077,13 +1122,42 @@ RCV_START, snd_wnd becomes the window field shifted by the scale, SND.WL1
 becomes RCV_START - 1 and SND.WL2 becomes SND_START, so the first segment from
 the peer updates the window. The pending ACK, FIN received, the duplicate ACK
 count, retries and backoff are clear, and the timer is stopped. A command
-takes effect in the cycle in which its BVALID is first asserted. The state is
-checked when the write is answered, so a DRAIN or ABORT of a connection that
-closes by itself before that cycle is answered OKAY and has no effect.
+takes effect in the cycle in which its BVALID is first asserted. A command is
+judged on the state of the cycle before its BVALID, and a DRAIN or ABORT of a
+connection that closes by itself in that cycle is answered OKAY and has no
+effect.
 
 An interrupt status bit is set by its event and cleared by writing one to it.
 The clear takes effect at the clock edge that starts the write's BVALID cycle,
-so an event in the cycle before that BVALID leaves the bit set. ``o_irq`` is registered, so it follows the status one cycle later.
+so an event in the cycle before that BVALID leaves the bit set. ``o_irq`` is
+registered, so it follows the status one cycle later. The event of each cause
+falls in the cycle given below, counted from the cycle of what causes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause, in cycle 0
+     - Event cycle
+   * - 0
+     - a first beat that fails a check, the first cycle without a transfer
+       before the expected last beat, or a beat with a wrong ``tlast``
+     - 1
+   * - 0
+     - a close of the message's connection while the message is in progress
+     - 2
+   * - 1
+     - transfer of the last beat of a frame aborted for a late verdict
+     - 2
+   * - 2, 3
+     - the frame's last beat on the MAC receive input
+     - 2
+   * - 4, 6
+     - the tick in which the drain ends or the connection fails
+     - 1
+   * - 5, 7
+     - the last beat of the segment with the RST or FIN
+     - 4
 
 Connection registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -1202,7 +1276,8 @@ before its BVALID is lost, and events from the BVALID cycle on are counted.
      - speculative messages discarded because of a cancel
    * - 10
      - MSG_DROPPED_HEAD
-     - dropped messages removed before any frame of theirs
+     - dropped messages that the scheduler removes before any frame of
+       theirs; a message dropped by a close is not counted here
    * - 11
      - LATE_VERDICT
      - speculative frames aborted because the verdict was not known
