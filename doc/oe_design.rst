@@ -389,9 +389,14 @@ together with the probe request. It also decides the end of a drain, because
 that is taken in the same tick. prg_oe_conn gives it the events of the cycle
 and acts on the expiries, failures and drain ends it reports. The tick of
 connection c is the cycle in which TIME[7:0] equals c, so exactly one
-connection can tick in a cycle. Its fields are selected once, through a
-one-hot AND-OR, and the expiry is decided from them. A timer expires in its
-tick while running with one tick left. The timeout of every backoff step
+connection can tick in a cycle. The tick select and the next tick
+connection's expiry, outstanding data and retry count are registered one
+cycle ahead, from the timer's own next state and from the ACK and good
+message end of the cycle before, so the failure and the drain end of a tick
+come from flops through a few gates. Only the ACK and pending ACK of the
+tick's own segment, the send buffer's empty flag and the retry-limit compare
+are taken in the tick cycle, so a RETRANSMIT_LIMITS write takes effect in its
+BVALID cycle. A timer expires in its tick while running with one tick left. The timeout of every backoff step
 (RETRANSMIT_TIMEOUT shifted left by the step, 0 taken as 1, saturated at
 65,535) is held in sixteen registers, so a timer load is one multiplexer. A
 new setting reaches them one cycle after it is written.
@@ -591,14 +596,22 @@ next cycle, with the reason, and every other unit acts on it:
 - prg_oe_txframe marks the connection's frames killed.
 
 The pulse comes a cycle after the close has taken effect, and the view shows
-the connection closed from that cycle too. For an ABORT and a RST close the
-cycle of the close itself is known from flops: the command registers of
-prg_oe_csr (``o_abort_select``) and the second-cycle segment registers of
-prg_oe_conn (``o_reset_select``). prg_oe_top ORs them into ``close_now``.
-prg_oe_sched grants no frame of a connection in its ``close_now`` cycle,
-because the grant event would reach the table after the close. A close by a
-failure or the end of a drain is known only in its tick, deep in the timer
-logic, so it is not masked this way.
+the connection closed from that cycle too. The cycle of the close itself is
+known from flops through a few gates for every kind: the command registers of
+prg_oe_csr (``o_abort_select``), the second-cycle segment registers of
+prg_oe_conn (``o_reset_select``) and the timer's registered tick state
+(``o_tick_close``). prg_oe_top ORs them into ``close_now``. prg_oe_sched
+grants no frame of a connection in its ``close_now`` cycle, because the grant
+event would reach the table after the close.
+
+A DRAIN command in a tick can end the drain at once, so ``o_tick_close``
+takes it from the command fields that prg_oe_csr holds from the last
+command, not from the command valid, whose reset and state terms made the
+path to the abort mark miss its budget in ``make synth-oe``. For a live connection
+the two agree (assertion ``last_command_drain_of_live``). A closed connection
+can get a spurious bit, which neither the grant mask nor the mark acts on.
+``o_tick_close`` also leaves out the live, ABORT and RST terms, as
+``o_reset_select`` does.
 
 Kill and stale marks
 ~~~~~~~~~~~~~~~~~~~~
@@ -737,11 +750,19 @@ writer. A segment is handled in two cycles.
 - In the summary cycle the selected connection's fields are read through
   one-hot AND-OR selects, all differences are formed in parallel, and each
   rule of the specification's "Receive" section becomes a sign or zero test.
-  The delivery decision and the delivery counts are registered here.
-- In the next cycle the table is written from registered results. The RST
-  window compare is made here, and an in-order FIN is resolved here. The
-  writes are dropped if the connection closed in between or an ABORT of it
-  comes in this cycle.
+  The RST window compare is formed here too, as one three-input difference
+  (SEG.SEQ - rcv_nxt - W) beside the borrow of SEG.SEQ - rcv_nxt, so the
+  pending ACK a segment sets is a flop in the next cycle. The decision is
+  registered.
+- The next cycle, three cycles after the frame's last beat, is the segment's
+  one application cycle. The segment's ACK and pending ACK reach the tick
+  first, and it is applied when its connection is live, no ABORT of it comes
+  in this cycle and the tick neither fails the connection nor ends its drain.
+  Delivery to prg_oe_rxout is the registered decision masked by that
+  application, and the table writes, the release, the pending ACK and the
+  receive counts (RX_DELIVERED, RX_TRIMMED, RX_OUT_OF_ORDER, RX_OLD) use the
+  same mask, so a segment is applied whole or has no effect. An in-order FIN
+  is resolved here.
 
 Only segments write snd_una, snd_wnd, SND.WL1, SND.WL2, rcv_nxt and FIN
 received, and a summary comes at most every other cycle, so those fields do
@@ -926,6 +947,26 @@ hold the rules that the ports show least directly:
        ``drain_ends_at_first_quiet_tick``
      - a drain ends only in a tick with the buffer empty and no ACK pending,
        and in the first such tick without a segment or command
+   * - conn
+     - ``no_segment_applied_at_close``, ``receive_fields_kept_at_close``,
+       ``delivery_only_when_applied``, ``delivered_counted_once``
+     - no segment is applied to a connection that is closed or closes in the
+       cycle, a close leaves rcv_nxt, snd_una and snd_wnd as they were, and
+       delivery and RX_DELIVERED come only with an applied segment
+   * - conn
+     - ``tick_close_exact``, ``tick_close_covers_tick``,
+       ``last_command_drain_of_live``
+     - the close given out for a tick is exact where no ABORT or RST closes
+       the connection, and the last command's DRAIN of a live connection
+       means it is draining or being drained now
+   * - conn
+     - ``tick_retries_current``, ``tick_expiry_current``,
+       ``tick_outstanding_current``, ``tick_of_time_base``
+     - the tick state registered a cycle ahead equals the tick connection's
+       own
+   * - top
+     - ``close_known_in_its_cycle``
+     - every close pulse follows a ``close_now`` of the cycle before
    * - conn
      - ``go_back_only_with_data_outstanding``
      - a go-back starts only with the recover point away from snd_una
