@@ -60,6 +60,35 @@ specification, tests and synthesis target. Its ID register reads 0x50524F01.
 - The engine's tests run on coverage builds, and `make coverage` checks its
   lines, branches and 32 cover points apart from the gate's.
 - `make pnr-oe` lays out the engine whole at 4 connections of 2,048 bytes.
+- A failure at the retry limit and the end of a drain take effect in the
+  connection's tick for grants and the abort mark, as an ABORT and a RST do
+  in their own cycle: the timer registers the next tick's state a cycle
+  ahead, so the close of the tick comes from flops through a few gates.
+- A segment is applied in one cycle, three after its frame's last beat.
+  Delivery, the table writes, the pending ACK and the receive counts are all
+  taken there, so a segment that meets a close of any kind is applied whole
+  or has no effect. A segment applied in a drain's tick holds the drain with
+  the pending ACK it sets.
+- A command or setup write whose handshakes fall in the BVALID cycle of a
+  command of the same connection is judged on the state that command
+  produced, not refused.
+- The scheduler's check that a good speculative frame end had a pass verdict
+  leaves out frame ends of a connection closed after their grant.
+- The constraints promise `o_msg_tready` 800 ps after the edge, the time at
+  which the gate's constraints take its forward tready.
+- The interface specification states the close cycle of every kind of close,
+  the application cycle of a segment, the interrupt event cycles and a number
+  of rules that were left open (verdict entry lifetime, reset with the
+  verdict source, receive FIFO room, host transmit buffer, command judging).
+
+## Pre-trade risk gate, unreleased
+
+No RTL change. The interface specification states rules that were left open:
+the unknown-report window by slot, the edges of the LEDGER_WRITE refusal,
+unsigned limits, `o_refp_ready` after initialisation, when ACTIVE_BANK
+changes, the registers that reset to zero, the cycle in which a malformed
+report is counted, the upper bound of the bank copy and the joint reset with
+the engine. The layout notes state when `o_order_tready` arrives.
 
 ## 1.0.1
 

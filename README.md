@@ -339,17 +339,6 @@ otherwise.
 - The engine has formal proofs of five units only, the verdict queue's bounded
   at 13 cycles. Three branch arms of its RTL are not taken (see the engine's
   test plan, Coverage).
-- test_closure.abort_meets_segment is a known failure. A segment whose last
-  beat arrives one or two cycles before an ABORT of its connection takes
-  effect is not delivered, which the specification allows (a segment not yet
-  applied has no effect), but the model expects it. With the ABORT three
-  cycles after the segment, its bytes reach the app stream while the close
-  drops the table write, so rcv_nxt in the connection registers does not
-  count them.
-- A close by failure at the retry limit is decided in the timer logic and is
-  not in the close mask that ABORT and RST use, so a frame granted in the
-  failure's cycle, or one whose last beat is first offered then, is not
-  stopped or marked. This was found by reading and has no test.
 - prg_oe_conn and prg_oe_sched were written while the pipeline model was
   still being finished, and their retransmission and lifecycle logic while
   the models were being extended to those rules. The models' cases (the
@@ -361,8 +350,12 @@ otherwise.
   backoff, FIN and probes in the pipeline model (see the protocol model
   notes).
 - A close in the cycle in which a frame's last beat is first offered reaches
-  `o_mac_tx_tuser` through a short AND-OR from the close pulse and the
-  command and segment registers, beside the verdict table's multiplexer.
+  `o_mac_tx_tuser` beside the verdict table's multiplexer, from the command
+  and segment registers and, for a failure or a drain end, from the timer's
+  registered tick state through a few gates and the retry-limit compare.
+  With the tick close added, the path lost about 197 ps in `make synth-oe`
+  (see the measured results). Registering a "retries past k" vector a cycle
+  ahead, or the retry limit itself, would shorten it; neither was built.
   Every earlier close arrives as a registered flag.
 - The generation field is two bits. Frame ends and segments of a closed
   generation are marked stale at the close itself, so a reopen cannot be
@@ -380,8 +373,19 @@ otherwise.
   aborted frames of rejected orders take wire time too, so in the gate-in-front
   test the median gain fell to 2 cycles at the default size and to 6 cycles
   later at the small size.
-- prg_oe_csr (646 lines of logic), prg_oe_txbuf_walk (633) and prg_oe_conn
-  (609) are over the guide of about 600 lines.
+- prg_oe_csr (648 lines of logic), prg_oe_conn (634) and prg_oe_txbuf_walk
+  (633) are over the guide of about 600 lines.
+- The reference model is looser than the specification in three places. It
+  judges a DRAIN or ABORT of a connection that closed by itself as if the
+  check could come up to four cycles before BVALID (the specification says
+  the cycle before), it accepts either answer to a setup register write with
+  no strobe to a live connection (the specification says SLVERR), and it
+  places a peer reset anywhere from one to eight cycles after the RST's last
+  beat rather than in the third, and compares SND_UNA and SND_WND loosely
+  after a close that meets a segment. A fault inside those margins would
+  pass the top-level tests.
+- The specification does not state when AWREADY and WREADY are high or how
+  many cycles a write takes to BVALID (the tests measure two).
 - LOCAL_MAC, LOCAL_IP and IP_CONFIG must not be written while a connection is
   established, because the checksum parts of frame headers are prepared up to
   two cycles ahead.
