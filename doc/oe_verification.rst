@@ -233,7 +233,9 @@ Unit testbenches
        window_probe (including a head exactly as long as the window),
        rst_and_syn, fin, drain_and_abort (including an ABORT in a segment's
        second cycle and an old frame end after a reopen), ack_meets_frame_end,
-       drain_waits_for_ack, stale_events, random_traffic
+       drain_waits_for_ack, stale_events, segment_meets_tick_close (a
+       segment two, one and zero cycles before a failing tick and before a
+       drain-ending tick), random_traffic
      - a Python model of the table's contract, every output compared in
        every cycle
 
@@ -313,6 +315,15 @@ Traffic, drops, registers and reset
        COUNTER_CLEAR, interrupt bits 0 to 3, with the new registers, counters
        and connection fields
      - each response and read value
+   * - test_registers.command_behind_command, command_after_command,
+       command_behind_other_connection
+     - a second command or setup write of the same connection (or of
+       another) whose AW and W handshakes fall one cycle before, in or one
+       cycle after the first command's BVALID cycle, placed pin by pin: OPEN
+       then DRAIN, OPEN then ABORT, DRAIN then ABORT, ABORT then OPEN, ABORT
+       then a setup write, and pairs that must be refused
+     - both responses from the command rules applied to the state the test
+       tracks, STATE and the setup register read back
    * - test_reset.reset_in_mid_traffic
      - four resets at random points of full traffic with backpressure, then
        traffic again
@@ -1414,8 +1425,10 @@ passes, and a point below its minimum that the file does not list fails.
   fixes changed the timing of these runs.
 - cover_close_meets_message. test_closure.abort_at_each_message_beat crosses
   the close once per set, and test_lifecycle once on each of its sets.
-- cover_command_meets_segment. test_closure.abort_meets_segment, a known
-  failure, stops its sweep at the 16-byte segments.
+- cover_command_meets_segment. test_closure.abort_meets_segment and
+  abort_meets_segment_application cross an ABORT with a segment once per
+  placement on two sets. The point had 8 hits while abort_meets_segment was
+  a known failure that stopped its sweep early.
 
 Closure tests
 ~~~~~~~~~~~~~
@@ -1460,15 +1473,42 @@ response, frame and counter, and each asserts the following on top.
      - the sweep crossed the close
    * - abort_meets_segment
      - ABORT placed around the arrival of segments of 1 to 300 bytes
-     - the sweep crossed the close; known issue
+     - the sweep crossed the close
+   * - failure_meets_frame_end_and_grant
+     - RETRANSMIT_TIMEOUT 1, RETRY_LIMIT 0, no ACK; a 64-byte message's
+       first beat swept from 16 cycles before to 2 after the failing tick
+     - every frame of the connection whose last beat is first offered in
+       the tick or later carries the abort mark, no frame is granted from
+       the tick on, counters equal to the model's
+   * - abort_meets_segment_application
+     - a 20-byte in-order segment, ABORT with BVALID 1 to 6 cycles after its
+       last beat, twice each
+     - app bytes, RCV_NXT and RX_DELIVERED all applied or all unchanged,
+       applied only with the ABORT after the application cycle
+   * - drain_end_meets_segment_application
+     - DRAIN of an idle connection, a 20- or 60-byte segment ending 0 to 6
+       cycles before the drain's tick
+     - a segment applied in or before the tick holds the drain and is
+       acknowledged before a later tick ends it; a later one has no effect
+       and the drain ends in that tick
+   * - failure_meets_segment_application
+     - a failing tick with a segment that does not acknowledge the
+       outstanding message ending 0 to 6 cycles before it, twice each
+     - the segment applied whole only when applied before the tick,
+       otherwise without effect
+   * - close_in_last_beat_stall
+     - a 97-byte frame whose last beat is held by the MAC for two cycles,
+       with an ABORT or a peer RST closing the connection in the stall; pass,
+       cancel and non-speculative variants, then a reopen
+     - the frame ends as its latched mark says, the engine runs on, and the
+       reopened connection sends and is checked normally
 
 abort_at_each_message_beat failed until the scheduler stopped granting a
-connection in the cycle in which its ABORT takes effect, and now passes.
-abort_meets_segment is listed in dv/known_issues.txt. A 1-byte segment whose
-last beat arrives one or two cycles before an ABORT of its connection takes
-effect is not delivered, which the specification allows for a segment not
-yet applied, but the model expects it on the app stream, and the app packets
-that follow are compared one behind.
+connection in the cycle in which its ABORT takes effect. The last five tests
+failed on the RTL before the close of a failure or drain end was taken in its
+own cycle, before a segment's delivery, writes and counts were taken in one
+cycle, and before the scheduler's pass check left out stale frame ends.
+Every test in the table now passes.
 
 Run time
 ~~~~~~~~
