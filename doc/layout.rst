@@ -705,18 +705,18 @@ Figures
    * - Figure
      - Value
    * - Cells after synthesis
-     - 137,141 (32,427 um2)
+     - 133,651 (32,016 um2)
    * - Flops
-     - 17,473
+     - 17,180
    * - Macros
      - 52 fakeregfile_128x64
    * - Setup WNS, slow corner
-     - +446.4 ps (``o_mac_tx_tuser``)
+     - +154.4 ps (``i_rst_n`` to ``o_msg_tready``)
    * - Hold WNS, fast corner
      - +7.2 ps (write data of the host transmit buffer from
        ``i_host_tx_tdata``)
 
-The pre-placement repair adds 16,447 buffers, which the cell count leaves
+The pre-placement repair adds 16,442 buffers, which the cell count leaves
 out. Before retransmission, the timers and the lifecycle were added, the
 engine had 98,987 cells and 13,561 flops. We did not break the growth down by
 unit. Every array of more than 4,096 bits is a macro:
@@ -754,7 +754,7 @@ Worst paths
 ~~~~~~~~~~~
 
 Slack is at the slow corner, from ``make synth-oe``. The abort mark is timed
-against its own 1,000 ps.
+against its own 1,000 ps and ``o_msg_tready`` against its own 800 ps.
 
 .. list-table::
    :header-rows: 1
@@ -763,43 +763,49 @@ against its own 1,000 ps.
      - Slack (ps)
      - Worst path
    * - checksum fold into beat 3
-     - +1,822.5
+     - +1,554.8
      - header sum of checksum stage C through the end-around add into the
        frame slot's TCP checksum
    * - four-tuple match
-     - +1,975.7
-     - connection state through the match into the store decision of the
-       class
+     - +1,936.2
+     - the parse's beat register through the IP compare into the match
+       register
    * - abort-mark multiplexer
-     - +446.4
-     - verdict table entry through the select to ``o_mac_tx_tuser``
+     - +324.7
+     - the timer's registered retry count of the tick through the
+       retry-limit compare and the close of the cycle to ``o_mac_tx_tuser``
+   * - message ready
+     - +154.4
+     - ``i_rst_n`` through the ready gate to ``o_msg_tready``; from a flop
+       (a verdict table entry) +270.0
    * - grant capture
-     - +1,644.8
-     - payload sum of the message end event into a frame slot
+     - +1,324.3
+     - payload sum of the message end event into a frame slot's early sum
    * - window check and arbitration
-     - +1,371.5
-     - connection state into the scheduler's grant register
+     - +1,152.6
+     - the granted pointer into the scheduler's window room register
    * - message input to send-buffer push
-     - +549.4
+     - +449.3
      - ``i_msg_tuser`` through the first-beat checks into a head register
    * - input ports to registers
-     - +549.4
+     - +449.3
      - the push into a head register, as above
    * - registers to outputs
-     - +446.4
-     - the abort mark, as above
+     - +270.0
+     - a verdict table entry through the table's full flag to
+       ``o_msg_tready``
    * - into RAM macros
-     - +883.6
+     - +935.6
      - ``i_msg_tuser`` to the write enable of the length RAM
    * - out of RAM macros
-     - +1,499.9
+     - +1,419.7
      - descriptor RAM read into a retransmission walk's end register
    * - reset
-     - +509.2
-     - ``i_rst_n`` to ``o_csr_bvalid``
+     - +154.4
+     - ``i_rst_n`` to ``o_msg_tready``, as above
    * - register to register
-     - +1,299.7
-     - a connection command into SND.WL1 of the connection table
+     - +1,107.8
+     - connection state into the receive decision queue of prg_oe_rxout
 
 The first run of ``make synth-oe`` had +113.4 ps from ``i_msg_tuser`` into
 the running payload sum of prg_oe_txin, and 10 endpoints of the sum under
@@ -809,18 +815,16 @@ before its register. The sum now stays a carry-save pair from beat to beat,
 and the add follows the end register, in front of its readers (the
 descriptor write, the head register, the grant and the frame slot). The end
 event still follows the last beat by one cycle, so no port sees a change.
-The next run gave the sum +449.6 ps, and in the run above it is no longer
-the worst path of its class. The grant capture class, whose worst path
-starts at the end register, keeps +1,644.8 ps.
 
-A run on the RTL with the owed ACK, the resend-owed flag, the host receive
-marks and the close of the current cycle gave +385.8 ps, again on the abort
-mark, with 135,990 cells and 17,212 flops. We did not trace the 60.6 ps
-lost on that path.
+The abort mark's worst path now starts at the timer's tick state, because a
+failure and a drain end join the close of the cycle. The run before that
+change gave the mark +385.8 ps, from the verdict table. A "retries past k"
+vector registered a cycle ahead, or a registered retry limit, would take the
+compare out of the path.
 
 These figures have no wires and no clock tree, and hold is not repaired at
-this step. Apart from the abort mark, the tightest paths start at
-``i_msg_tuser``, in the push into the send buffer and the payload sum.
+this step. Apart from ``o_msg_tready`` and the abort mark, the tightest paths
+start at ``i_msg_tuser``, in the push into the send buffer.
 
 Order-entry engine layout
 -------------------------

@@ -267,9 +267,9 @@ otherwise.
 | Cover points (requests that meet, corner cases) | at least 10 hits each | 29 of 32 at 10 or more; cover_expiry_meets_ack (5), cover_close_meets_message (9) and cover_command_meets_segment (8) below, listed as known issues | `make coverage` |
 | Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). In the latest `.ci/run` 23 were killed, OE05 and OE07 survived as waived, and the five connsched rows (OE09, OE10, OE11, OE24, OE25) hit the 900 s limit; run again alone with the 2,400 s limit, six jobs: 5 killed in 798 s. Every row still finds its line in the current RTL | `make mutants` |
 | Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 184 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
-| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +385.8 ps after synthesis (on `o_mac_tx_tuser`, through the abort-mark multiplexer), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
+| Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +154.4 ps after synthesis (on `o_msg_tready` from `i_rst_n`, against its 800 ps budget; the abort mark on `o_mac_tx_tuser` +324.7 ps), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Setup and hold slack after route, both corners | 0 ps or more | no routed layout: two runs at 4 connections of 2,048 bytes (106,709 cells) stopped in detailed placement after clock tree synthesis; best figure -183.3 ps setup at the slow corner after clock tree synthesis on `o_mac_tx_tuser` (placement parasitics), on the RTL before the owed ACK and the host marks | `make pnr-oe` |
-| Cells and macros, default build | - | 135,990 cells, 17,212 flops, 52 fakeregfile_128x64 | `make synth-oe` |
+| Cells and macros, default build | - | 133,651 cells, 17,180 flops, 52 fakeregfile_128x64 | `make synth-oe` |
 
 ## Known issues
 
@@ -353,9 +353,10 @@ otherwise.
   `o_mac_tx_tuser` beside the verdict table's multiplexer, from the command
   and segment registers and, for a failure or a drain end, from the timer's
   registered tick state through a few gates and the retry-limit compare.
-  With the tick close added, the path lost about 197 ps in `make synth-oe`
-  (see the measured results). Registering a "retries past k" vector a cycle
-  ahead, or the retry limit itself, would shorten it; neither was built.
+  With the tick close added, its slack after synthesis went from +385.8 ps
+  to +324.7 ps, and its worst path now starts at the timer's registered
+  retry count. Registering a "retries past k" vector a cycle ahead, or the
+  retry limit itself, would take the compare out; neither was built.
   Every earlier close arrives as a registered flag.
 - The generation field is two bits. Frame ends and segments of a closed
   generation are marked stale at the close itself, so a reopen cannot be
