@@ -1238,11 +1238,11 @@ and bench on coverage builds. The gate's figures were 1209 of 1209 lines and
      - Lines
      - Branch arms
    * - prg_oe_conn.sv
-     - 243 of 243
-     - 84 of 84
+     - 249 of 249
+     - 89 of 89
    * - prg_oe_conn_timer.sv
-     - 79 of 81
-     - 30 of 31
+     - 103 of 105
+     - 33 of 34
    * - prg_oe_csr.sv
      - 298 of 298
      - 113 of 113
@@ -1286,8 +1286,8 @@ and bench on coverage builds. The gate's figures were 1209 of 1209 lines and
      - 186 of 186
      - 66 of 66
    * - engine total
-     - 2336 of 2338 (99.9%)
-     - 788 of 791 (99.6%)
+     - 2366 of 2368 (99.9%)
+     - 796 of 799 (99.6%)
 
 prg_oe_top.sv has no coverage point left after its two excluded lines. On
 the RTL before the owed ACK and the resend-owed flag, test_closure raised the
@@ -1356,10 +1356,10 @@ needs 10 hits over the merged runs.
      - 18
    * - cover_open_of_live_connection
      - OPEN of a live connection answered SLVERR
-     - 16
+     - 25
    * - cover_first_beat_meets_verdict
      - a verdict transferred in the cycle after its first beat
-     - 23
+     - 27
    * - cover_expiry_meets_ack
      - c's timer expires in the cycle in which an ACK of c is applied
      - 5 (below)
@@ -1374,13 +1374,13 @@ needs 10 hits over the merged runs.
      - 41
    * - cover_close_meets_frame
      - a close of c while a frame of c is granted or on the MAC stream
-     - 82
+     - 130
    * - cover_close_meets_message
      - a close of c while a message of c is in progress at the input
-     - 9 (below)
+     - 15
    * - cover_command_meets_segment
      - a command and a segment summary of the same connection in one cycle
-     - 8 (below)
+     - 12
    * - cover_command_meets_tick
      - a command for c on c's tick with its timer running
      - 10
@@ -1398,7 +1398,7 @@ needs 10 hits over the merged runs.
      - 40
    * - cover_fast_retransmission, cover_timeout, cover_window_probe
      - a fast retransmission, an expiry with data outstanding, a probe grant
-     - 421, 483, 117
+     - 421, 549, 117
    * - cover_recovery_across_wrap
      - a go-back whose recover point lies across 2^32 from snd_una
      - 7,368
@@ -1406,29 +1406,27 @@ needs 10 hits over the merged runs.
        cover_retry_failure
      - a close by ABORT, by the peer's RST, at the end of a drain, at the
        retry limit
-     - 334, 28, 14, 11
+     - 572, 34, 59, 77
    * - cover_reopen
      - OPEN of a connection opened before
-     - 281
+     - 543
    * - cover_reset_with_frame_on_wire
      - reset asserted while a frame was on the MAC stream
      - 54
 
-Three points are below their minimum and are listed in dv/known_issues.txt
-with their reasons, so ``make coverage`` counts them as known issues rather
-than failures. A point that the file lists and that reaches its minimum
+One point is below its minimum and is listed in dv/known_issues.txt with its
+reason, so ``make coverage`` counts it as a known issue rather than a
+failure. A point that the file lists and that reaches its minimum
 passes, and a point below its minimum that the file does not list fails.
 
 - cover_expiry_meets_ack. test_closure.expiry_meets_partial_ack sweeps an ACK
   across one expiry tick per set, and the random tests seldom place an ACK
   in that cycle. It had 11 hits before the resend-owed flag and the close
   fixes changed the timing of these runs.
-- cover_close_meets_message. test_closure.abort_at_each_message_beat crosses
-  the close once per set, and test_lifecycle once on each of its sets.
-- cover_command_meets_segment. test_closure.abort_meets_segment and
-  abort_meets_segment_application cross an ABORT with a segment once per
-  placement on two sets. The point had 8 hits while abort_meets_segment was
-  a known failure that stopped its sweep early.
+
+cover_close_meets_message (15 hits) and cover_command_meets_segment (12)
+were below their minimum too, until the close tests of test_closure were
+added and abort_meets_segment ran its whole sweep.
 
 Closure tests
 ~~~~~~~~~~~~~

@@ -202,15 +202,10 @@ checksums from it as an independent implementation).
 
 The figures below come from runs on this tree. The latest `.ci/run` ran on a
 clean clone with an empty HOME and its default jobs (TEST_JOBS=8,
-FORMAL_JOBS=4, MUTANT_JOBS=8) on an 8-core machine. lint, elab, test and
-formal passed. Its coverage step failed on three engine cover points below
-their minimum, which are now listed as known issues (the check, run again on
-that run's data, passed with three known issues). Its mutant step lost five
-engine rows tested with the connsched bench, whose runs and unmutated
-baseline hit the 900 s wall-clock limit under eight jobs (a time-out is never
-a kill). The limit is now 2,400 s, and those five rows were run again with
-it (see the engine's mutant row). The gate's rows marked 1.0 are from the
-1.0 release run and were not measured again.
+FORMAL_JOBS=4, MUTANT_JOBS=8) on an 8-core machine, and every step passed:
+682 passed, 0 failed, 1 known issue (an engine cover point below its
+minimum). The gate's rows marked 1.0 are from the 1.0 release run and were
+not measured again.
 
 ### Pre-trade risk gate
 
@@ -227,7 +222,7 @@ it (see the engine's mutant row). The gate's rows marked 1.0 are from the
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 36 of 36 pieces of both blocks in the latest `.ci/run` | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 652 passed, 6 failed (the coverage check and the five mutant time-outs above), 2 known issues, in 65 minutes (3,928 s), of which 32 minutes (1,914 s) were the 89 mutant rows at eight jobs and 29 minutes (1,756 s) `make test` | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 682 passed, 0 failed, 1 known issue, in 59 minutes (3,526 s), of which 34 minutes (2,063 s) were the 89 mutant rows at eight jobs and 20 minutes (1,227 s) `make test` | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -261,12 +256,12 @@ otherwise.
 | Late verdicts | frame aborted, message kept, counted | 2,083 frames aborted for a late verdict over the tests that print counters, 1,089 messages sent again after a pass and 994 discarded after a cancel | `make test` |
 | Owed ACK, speculative messages cancelled after their grant with peer data arriving | the next frame granted after an aborted frame carries the ACK | 60 aborted frames alone and 70 beside other traffic that owed an ACK, each answered; longest answer to a segment 99 cycles (bound 1,080) | `make test` |
 | New message after a go-back | after the resends before it, within the scheduling bound | 10 cycles after the last resend's first beat (bound 1,018), also with part of the go-back acknowledged and with duplicate ACKs | `make test` |
-| Unit and top-level tests, five parameter sets | all pass | 406 passed, 0 failed, 2 known issues: 120 unit runs (dv/oe_unit), 282 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter); test_closure.abort_meets_segment is a known failure on small and default | `make test` |
-| RTL line coverage | 90% | 99.9% (2,336 of 2,338, two elaboration-only lines excluded) | `make coverage` |
-| RTL branch coverage | 90% | 99.6% (788 of 791) | `make coverage` |
-| Cover points (requests that meet, corner cases) | at least 10 hits each | 29 of 32 at 10 or more; cover_expiry_meets_ack (5), cover_close_meets_message (9) and cover_command_meets_segment (8) below, listed as known issues | `make coverage` |
-| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). In the latest `.ci/run` 23 were killed, OE05 and OE07 survived as waived, and the five connsched rows (OE09, OE10, OE11, OE24, OE25) hit the 900 s limit; run again alone with the 2,400 s limit, six jobs: 5 killed in 798 s. Every row still finds its line in the current RTL | `make mutants` |
-| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 184 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
+| Unit and top-level tests, five parameter sets | all pass | 430 passed, 0 failed, no known issue: 123 unit runs (dv/oe_unit), 303 in the top-level runner with the model self-tests (dv/oe), 4 gate-in-front runs (dv/adapter) | `make test` |
+| RTL line coverage | 90% | 99.9% (2,366 of 2,368, two elaboration-only lines excluded) | `make coverage` |
+| RTL branch coverage | 90% | 99.6% (796 of 799) | `make coverage` |
+| Cover points (requests that meet, corner cases) | at least 10 hits each | 31 of 32 at 10 or more; cover_expiry_meets_ack (5) below, listed as a known issue | `make coverage` |
+| Mutants | every row killed, at most two waived | 30 rows (19 control, 11 data once the lines were read): 28 killed by their named test, 2 waived with reasons (OE05, OE07, states of the send buffer that no input reaches). In the latest `.ci/run` 28 were killed and OE05 and OE07 survived as waived. Every row still finds its line in the current RTL | `make mutants` |
+| Formal proofs | ordering, nothing lost or duplicated, progress | 10 of 10 tasks (5 proofs and 5 cover tasks) and 5 of 5 Verilator runs pass, within the latest `.ci/run`, whose formal step passed 36 of 36 pieces of both blocks in 183 s with four jobs: receive FIFO, scheduler and MAC output register unbounded (abc pdr), the connection table's send sequence fields unbounded (k-induction), verdict queue bounded at 13 cycles (abc bmc3), at 4 connections | `make formal` |
 | Setup slack, slow corner, 360 MHz, default build | 0 ps or more | +154.4 ps after synthesis (on `o_msg_tready` from `i_rst_n`, against its 800 ps budget; the abort mark on `o_mac_tx_tuser` +324.7 ps), hold +7.25 ps before repair, TNS 0, no wires | `make synth-oe` |
 | Setup and hold slack after route, both corners | 0 ps or more | no routed layout: two runs at 4 connections of 2,048 bytes (106,709 cells) stopped in detailed placement after clock tree synthesis; best figure -183.3 ps setup at the slow corner after clock tree synthesis on `o_mac_tx_tuser` (placement parasitics), on the RTL before the owed ACK and the host marks | `make pnr-oe` |
 | Cells and macros, default build | - | 133,651 cells, 17,180 flops, 52 fakeregfile_128x64 | `make synth-oe` |
@@ -321,12 +316,12 @@ otherwise.
 
 ### Order-entry TCP engine
 
-- The latest `.ci/run` took 65 minutes, over the aim of 30 and the limit of
-  60 that this README sets for both blocks: 29 minutes of `make test`, now
-  with the engine's tests on coverage builds, and 32 minutes of mutants at
-  eight jobs. With the mutant limit raised to 2,400 s the next run will be
-  longer, because the five connsched rows then run to their end. The rows
-  were not moved to shorter tests.
+- The latest `.ci/run` took 59 minutes, twice the aim of 30 and just under
+  the limit of 60 that this README sets for both blocks: 20 minutes of
+  `make test`, with the engine's tests on coverage builds, and 34 minutes of
+  mutants at eight jobs, where the connsched rows run the whole bench. The
+  rows were not moved to shorter tests, and a slower machine would pass the
+  limit.
 - The engine has no routed layout. Two runs of `make pnr-oe` (the whole
   engine at 4 connections of 2,048 bytes, 106,709 cells) stopped in detailed
   placement after clock tree synthesis, the first on a clock buffer between
