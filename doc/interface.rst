@@ -784,9 +784,10 @@ conditions below are looked at.
        read of the same table is still running
    * - LEDGER_WRITE
      - initialisation is not done, CONTROL.KILL is clear, the key is out of
-       range, a ledger debug read is still running, or an order or report
-       that took its slot before the cycle before BVALID commits in the cycle
-       two before BVALID or later
+       range, a ledger debug read is still running, an order or report that
+       took its slot before the cycle before BVALID commits in the cycle
+       before BVALID or later, or an order that passed or a known partial
+       fill, fill, cancel or reject committed in the cycle two before BVALID
    * - COUNTER_CLEAR
      - its WSTRB is not 0xF
 

@@ -419,6 +419,7 @@ class GateModel:
         # Every commit cycle of the run, because a debug read may be judged long after it ran
         self.commit_cycles = []
         self.ledger_commit_cycles = []  # commits that may write a ledger entry
+        self.last_ledger_write_cycle = None  # last commit that wrote a ledger entry
         self.ready_cycle_log = deque(maxlen=COMMIT_DELAY + 1)  # (ready index, clock cycle)
         self.waiting = deque()
         self.report_beats = []
@@ -848,6 +849,8 @@ class GateModel:
             self._commit_report(event)
         if event.code == 0 if isinstance(event, Order) else not event.unknown:
             self.ledger_commit_cycles.append(self.cycle)
+            if isinstance(event, Order) or event.fields.kind != ReportType.ACK:
+                self.last_ledger_write_cycle = self.cycle
         if self.commit_hooks:
             record = self._commit_record(index, event, key)
             for hook in self.commit_hooks:
@@ -1217,7 +1220,7 @@ class GateModel:
             if running is None:
                 self._remember_unsure(DEBUG_LEDGER_DONE)
             strict, boundary = self._events_between_slot_and_commit(judged)
-            if strict:
+            if strict or self.last_ledger_write_cycle == judged - 1:
                 return SLVERR_ONLY, None
             if boundary or running is None:
                 self.note("LEDGER_WRITE beside an event's slot or commit, or a running ledger read; either response")
@@ -1260,7 +1263,12 @@ class GateModel:
         return OKAY_ONLY, action
 
     def _events_between_slot_and_commit(self, judged):
-        """Events between their slot and their commit in the judged cycle; the ends of that span are unclear."""
+        """Events between their slot and their commit in the judged cycle.
+
+        The specification refuses an event whose slot came before the judged cycle and whose commit is in
+        that cycle or later. This model accepts either answer at both ends: a slot in the judged cycle and a
+        commit in the judged cycle.
+        """
         strict = boundary = False
         for event in self.inflight.values():
             if event.slot_cycle > judged:

@@ -307,6 +307,13 @@ otherwise.
   bug.
 - No proof covers prg_top as a whole, and the ledger and open-order proofs
   run at sizes below the parameter range (see the test plan).
+- The reference model accepts either LEDGER_WRITE answer when an event's
+  slot or its commit is in the cycle before BVALID, where the specification
+  gives OKAY for the slot and SLVERR for the commit. It requires SLVERR for
+  a commit that writes a ledger entry two cycles before BVALID, but no test
+  is built to place one there: test_review.restore_after_reset steps its
+  events two cycles apart and sends only events that write no ledger entry
+  (orders rejected by the kill switch and acks of an unknown token).
 - The pair phase of test_random reads the model's state (live tokens, free
   ways and the bins hit so far) to steer its stimulus, so what it sends
   depends on the model as well as on its seed.
