@@ -849,8 +849,8 @@ class GateModel:
             self._commit_report(event)
         if event.code == 0 if isinstance(event, Order) else not event.unknown:
             self.ledger_commit_cycles.append(self.cycle)
-            if isinstance(event, Order) or event.fields.kind != ReportType.ACK:
-                self.last_ledger_write_cycle = self.cycle
+        if self._writes_ledger(event):
+            self.last_ledger_write_cycle = self.cycle
         if self.commit_hooks:
             record = self._commit_record(index, event, key)
             for hook in self.commit_hooks:
@@ -864,6 +864,13 @@ class GateModel:
         way = self.live_entry(event.fields.token)
         return None if way is None else (way.account, way.instrument)
 
+    @staticmethod
+    def _writes_ledger(event):
+        """A passing order and a known report other than an ack write their ledger entry."""
+        if isinstance(event, Order):
+            return event.code == 0
+        return not event.unknown and event.fields.kind != ReportType.ACK
+
     def _commit_record(self, index, event, key):
         """Which tables the commit writes follows the state-change table of the specification, not whether
         the stored value differs, so a second ack rewrites its row."""
@@ -871,15 +878,15 @@ class GateModel:
         index_set = token % self.sets
         cycles = dict(self.ready_cycle_log)
         slot = index - COMMIT_DELAY
+        writes_ledger = self._writes_ledger(event)
         if isinstance(event, Order):
             kind = "order_pass" if event.code == 0 else "order_reject"
             reason = event.code
-            writes_ledger = writes_oot = event.code == 0
+            writes_oot = event.code == 0
         else:
             kind = "unknown" if event.unknown else REPORT_KINDS[ReportType(event.fields.kind)]
             reason = None
             writes_oot = not event.unknown
-            writes_ledger = writes_oot and event.fields.kind != ReportType.ACK
             if event.unknown:
                 key = None
         ledger = self.ledger_entry(*key) if writes_ledger else None
