@@ -222,7 +222,7 @@ not measured again.
 | Interaction bins (event pairs by key and set, reject reason by stall, corner cases) | every reachable bin hit | 919 of 919 reachable bins hit, the rarest 11 times, 169 listed as unreachable with their reasons, every bin at least 10 times | `make coverage` |
 | Formal proofs | ordering, ownership, nothing lost, progress | 15 of 15 proof tasks (10 proofs and 5 cover tasks) and 6 of 6 Verilator runs pass, every proof unbounded: FIFO, egress and ingress (abc pdr), ledger entry forwarding, open-order row forwarding, tag ownership and token tracking (k-induction), at the sizes in the test plan; 36 of 36 pieces of both blocks in the latest `.ci/run` | `make formal` |
 | Mutants | every row killed, at most two waived | 58 of 59 killed by their named test, one waived (M41, not observable at the ports); 58 killed and M41 waived again in the latest `.ci/run` | `make mutants` |
-| CI run | aim 30 minutes, limit 60 for both blocks | 682 passed, 0 failed, 1 known issue, in 59 minutes (3,526 s), of which 34 minutes (2,063 s) were the 89 mutant rows at eight jobs and 20 minutes (1,227 s) `make test` | `.ci/run` |
+| CI run | aim 30 minutes, limit 60 for both blocks | 682 passed, 0 failed, 1 known issue, in 51 minutes (3,044 s), of which 28 minutes (1,696 s) were the 89 mutant rows at eight jobs and 19 minutes (1,164 s) `make test` | `.ci/run` |
 | Worst setup slack, slow corner, 360 MHz, default build | 0 ps or more | +578.7 ps after synthesis (on o_order_tready), hold +27.1 ps, TNS 0, with pre-placement buffering and no wire load | `make synth` |
 | Cells and macros, default build | - | 107,202 cells, 14,344 flops, 440 fakeregfile_128x64 and 40 fakeram7_256x32 | `make synth` |
 | Setup and hold slack after route, small build unit by unit, both corners | 0 ps or more | all eight units met: worst setup +164.0 ps (slow corner) and +401.9 ps (fast), worst hold +20.0 ps (slow) and +17.5 ps (fast), TNS 0 | `make pnr` |
@@ -323,12 +323,12 @@ otherwise.
 
 ### Order-entry TCP engine
 
-- The latest `.ci/run` took 59 minutes, twice the aim of 30 and just under
-  the limit of 60 that this README sets for both blocks: 20 minutes of
-  `make test`, with the engine's tests on coverage builds, and 34 minutes of
+- The latest `.ci/run` took 51 minutes, well over the aim of 30 and under
+  the limit of 60 that this README sets for both blocks: 19 minutes of
+  `make test`, with the engine's tests on coverage builds, and 28 minutes of
   mutants at eight jobs, where the connsched rows run the whole bench. The
-  rows were not moved to shorter tests, and a slower machine would pass the
-  limit.
+  rows were not moved to shorter tests. An earlier run of the same steps on
+  this machine took 72 minutes, past the limit.
 - The engine has no routed layout. Two runs of `make pnr-oe` (the whole
   engine at 4 connections of 2,048 bytes, 106,709 cells) stopped in detailed
   placement after clock tree synthesis, the first on a clock buffer between
